@@ -1,0 +1,454 @@
+Datapath
+========
+
+The datapath corrects every sample of the converter while traffic runs. A
+frame of 32 samples enters every cycle of the 400 MHz frame clock, passes
+five units in a fixed pipeline and leaves on the AXI4-Stream port a fixed
+number of cycles later. The pipeline never stalls. Its coefficients, tables
+and maps change only when a generation token passes, so every stage applies
+one generation to a whole frame.
+
+.. code-block:: text
+
+   adc ──► sco_ingress ──► sco_lutpool ──► sco_ogain ──► sco_skew ──► sco_egress ──► m_axis
+              │  code frame     ▲ spare port                 │ sample frame
+              ▼                 │                            ▼
+          histograms        solver, APB                  statistics
+
+Parameters and builds
+---------------------
+
+All parameters are in ``sco_pkg``. The number of channels and the code width
+are set at compile time by the macros ``SCO_NUM_CHANNELS`` and
+``SCO_CODE_WIDTH``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Tested values
+     - Meaning
+   * - ``NUM_LANES`` (L)
+     - 32
+     - 32
+     - samples per frame
+   * - ``NUM_CHANNELS`` (M)
+     - 16
+     - 4, 8, 16
+     - sub-ADCs (interleave factor)
+   * - ``CODE_WIDTH`` (N)
+     - 12
+     - 10, 12, 14
+     - converter resolution in bits
+   * - ``LANES_PER_CHANNEL`` (P)
+     - 2
+     - 8, 4, 2
+     - L / M, the lanes of one channel in a frame
+
+The builds used by a target or a test are (M, N) = (16, 12), (8, 12),
+(4, 12), (16, 10), (16, 14) and (4, 10). The default build is (16, 12).
+
+Stream, slots and channels
+--------------------------
+
+Lane *l* of frame *n* carries stream sample *m* = 32 *n* + *l*, so lane 0 is
+the earliest sample of a frame. The neighbor before lane 0 is lane 31 of the
+previous frame, and the neighbor after lane 31 is lane 0 of the next frame.
+The time slot of lane *l* is *s* = *l* mod M.
+
+The lane map gives the channel (sub-ADC) that produced each slot. It holds M
+entries, and lane *l* belongs to channel ``lanemap[l mod M]``. A legal map is
+a permutation of 0 to M − 1, so each channel owns exactly P lanes of a frame.
+The reset map is the identity. Statistics belong to slots, and coefficients
+and tables belong to channels, so they follow a sub-ADC when the map changes.
+
+Sample formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Format
+     - Range
+   * - converter code
+     - N-bit offset binary, ``code``
+     - 0 to 2^N − 1
+   * - table delta
+     - 8-bit two's complement, 1/16 LSB, even parity bit
+     - −128 to 127
+   * - fine sample (lutpool output)
+     - N + 5 bits two's complement, 1/16 LSB
+     - exact, never saturates
+   * - offset
+     - N + 5 bits two's complement, 1/16 LSB
+     - full range
+   * - gain
+     - 18 bits unsigned, 17 fraction bits (1.0 is 131072)
+     - 0 to 2 − 2^−17
+   * - skew
+     - 16 bits two's complement, units of Ts / 65536
+     - ±0.5 Ts
+   * - output sample
+     - 16 bits two's complement, full scale ±32768
+     - −32768 to 32767
+
+Ts is the period of the interleaved stream (78.125 ps in the default build at
+12.8 GS/s), so one skew unit is 1.19 fs and ±4 ps is ±3355. One code LSB is
+2^(16 − N) output LSB.
+
+Every rounding in the datapath adds one half and shifts right arithmetically
+(round half up), written here as ``rnd(v, k) = (v + 2^(k−1)) >>> k``.
+``sat16(v)`` clamps to −32768 and 32767.
+
+Latency
+-------
+
+A frame presented at the converter port in cycle *c* is presented at the
+AXI4-Stream port in cycle *c* + 29, whatever the coefficients, tokens, bypass
+bits, gaps, parity errors or faults. The stages are split as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cycles
+     - Work
+   * - ``sco_ingress``
+     - 2
+     - input register, lane map, stuck and over-range counters
+   * - ``sco_lutpool``
+     - 4
+     - address crossbar, table read, data crossbar and parity check, add delta
+   * - ``sco_ogain``
+     - 4
+     - subtract offset, multiply by gain (two cycles), round and saturate
+   * - ``sco_skew``
+     - 18
+     - two correction passes of nine cycles, each with one frame of look-ahead
+   * - ``sco_egress``
+     - 1
+     - output register, overrun detection
+   * - total
+     - 29
+     - ``DATAPATH_LATENCY``
+
+The requirement's limit is 32 cycles. The skew unit takes two passes (see
+below), which is why the latency is 29 and not the 20 of a single pass.
+
+Generation token
+----------------
+
+A generation is the set of values that a token loads: the lane map, the table
+map (set of each channel, spare set and set valid bits), the coefficients of
+every channel and the bypass bits (``generation_t``). The calibration logic
+drives the pending generation and asserts the token for one cycle together
+with the first frame of the new generation. The token travels with that frame,
+and each stage loads the pending values when the token frame enters it. The
+token frame and every later frame are processed with the new generation in
+every stage. A token may travel on a frame that is not valid.
+
+The pending generation must not change from the cycle the token is asserted
+until the token frame has left the datapath, so tokens are at least 30 cycles
+apart. Both rules are checked by assertions.
+
+Bypass bits are part of the generation. ``bypass.lut`` forces delta 0 and
+disables the parity check, ``bypass.ogain`` forces offset 0 and gain 1.0, and
+``bypass.skew`` forces skew 0 in both passes. Bypass never changes the
+latency.
+
+Ingress (sco_ingress)
+---------------------
+
+The first stage registers the frame valid bit, the codes, the over-range bits
+and the token. The second stage attaches the channel of every lane from the
+active lane map, which the token frame loads from the pending generation.
+The code is passed on unchanged. The ingress output (``code_frame_o``) is the
+raw-code tap used by the histograms.
+
+Every lane has a run-length counter of 16 bits. On a valid frame, the counter
+increments (saturating at 65535) when the lane's code equals its code in the
+previous valid frame and clears otherwise. The first valid frame after reset
+clears it. Frames that are not valid leave it unchanged. ``stuck_o[l]`` is
+high while the threshold is not zero and the counter is at least the
+threshold.
+
+Every lane also has a 32-bit saturating over-range counter that counts valid
+frames with the lane's over-range bit set. ``overrange_clear_i`` clears every
+counter, and a clear wins over an increment in the same cycle.
+
+Tables (sco_lutpool)
+--------------------
+
+There are L + P tables of 2^N entries. Tables are grouped in M + 1 sets of
+P. Table *t* belongs to set *t* div P and is copy *t* mod P of that set. Each
+entry is 9 bits, an 8-bit delta and a parity bit equal to the XOR of the
+delta bits (even parity).
+
+For lane *l* of channel *c*, the set is ``s = tblmap.set_of[c]`` and the copy
+is *l* div M, so the lane reads entry ``code`` of table s·P + (l div M). The
+set map is a permutation of 0 to M over the channels and the spare, so no two
+lanes ever read the same table. The lane's delta is:
+
+* 0, when ``bypass.lut`` is set or ``tblmap.valid[s]`` is clear. There is no
+  parity check, because the set has never been written since reset.
+* 0, with the lane's parity error flag set, when the entry's parity is wrong.
+* the entry's delta otherwise.
+
+The fine sample is ``fine = (code − 2^(N−1)) · 16 + delta``. The parity error
+flags of a valid frame go to TUSER, and ``parity_chan_o[c]`` is high for one
+cycle, aligned with the frame at the lutpool output, when any lane of
+channel *c* in that frame has a parity error.
+
+Spare set
+~~~~~~~~~
+
+No lane reads the spare set, so it can be written while traffic runs. It is
+reached through one request port (``tbl_req_t``) shared by writes, reads and
+the verify pass. A request is taken in a cycle in which ``tbl_ready_o`` is
+high, which is every cycle except during a verify pass.
+
+* A write carries a pair address *p* and two entries. Entry 2p takes
+  ``data[0]`` and entry 2p + 1 takes ``data[1]``, in every copy of the spare
+  set at once. A write while the spare is locked is refused. It changes
+  nothing and ``tbl_refused_o`` is high for one cycle.
+* A read carries a copy and a pair address. ``tbl_rsp_o`` returns the two
+  entries exactly two cycles after the request is taken.
+
+The spare carries a writer tag. It is ``WRITER_NONE`` after reset, after
+``spare_clear_i`` and whenever a token changes the spare set. An accepted
+write sets it to the writer's tag when it was ``WRITER_NONE`` or already that
+writer's, and to ``WRITER_MIXED`` otherwise. ``spare_lock_i`` locks the spare
+against every writer. The calibration logic holds it from the decision that
+commits a table swap until that swap is confirmed or rolled back.
+
+``verify_start_i`` starts a verify pass when ``tbl_ready_o`` is high. A pass
+with tag ``WRITER_NONE`` or ``WRITER_MIXED`` ends at once with
+``VERIFY_WRITER``. Otherwise the pass reads every entry of every copy and
+reports, in this priority, ``VERIFY_PARITY`` when any entry has a parity
+error, ``VERIFY_MISMATCH`` when the copies differ anywhere,
+``VERIFY_MONOTONE`` when ``delta[e] − delta[e−1] < −16`` for any entry *e* of
+copy 0, and ``VERIFY_PASS`` otherwise. A pass takes at most 2^(N−1) + 8
+cycles. At its end ``spare_status_o.done`` is high for one cycle with the
+result, and ``verified`` is set when the result is ``VERIFY_PASS``. Any
+accepted write, ``spare_clear_i`` or change of the spare set clears
+``verified``. A ``spare_clear_i`` during a pass makes the pass end with
+``VERIFY_WRITER``.
+
+A set becomes valid only when the calibration logic commits it, and the token
+that maps a channel to a set also carries that set's valid bit. A channel's
+table is retired by a token that clears the valid bit of its set.
+
+Offset and gain (sco_ogain)
+---------------------------
+
+For a lane of channel *c*::
+
+   d = fine − offset[c]
+   y = sat16(rnd(d · gain[c], N + 5))
+
+With offset 0 and gain 1.0 the output is the code in output units, so at
+N = 12 code 0 gives −32768 and code 4095 gives 32752.
+
+Skew (sco_skew)
+---------------
+
+The differentiator has 15 antisymmetric taps, ``h[−k] = −h[k]`` and
+``h[0] = 0``. The seven free taps, in units of 2^−14, are a least-squares fit
+of an ideal differentiator over the band up to 0.3 fs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - h[k]
+     - 15133
+     - −5938
+     - 2606
+     - −1052
+     - 353
+     - −87
+     - 12
+
+They are in the generated package ``sco_taps_pkg``. For a stream *u*::
+
+   D(u)[m]      = Σ_{k=1..7} h[k] · (u[m+k] − u[m−k])
+   C(τ, u)[m]   = rnd(τ · rnd(D(u)[m], 10), 20)
+
+The correction runs in two passes over the ogain output *y*. Samples of a
+frame that is not valid are taken as zero (*v*), so a gap contributes zero
+neighbors::
+
+   v[m]  = y[m] when its frame is valid, 0 otherwise
+   z1[m] = v[m] − C(τ_m, v)[m]       when its frame is valid, 0 otherwise
+   z[m]  = sat16(y[m] − C(τ_m, z1)[m])
+
+τ_m is the skew of the channel of sample *m* in the generation of the frame
+that holds *m*. The first pass is held in 18 bits and never overflows. The
+second pass takes the derivative of the once-corrected stream, which removes
+the images that the skewed neighbors put into the derivative. A single pass
+leaves a spur near −56 dBFS at 1.8 GHz with skews alternating between +4 and
+−4 ps, and two passes bring it to about −70 dBFS with exact skews. The residual
+of two passes is the second-order term τ²ω²/2, which the gain loop partly
+absorbs.
+
+Each pass needs the seven samples after *m*, so lanes 25 to 31 wait for the
+next frame and each pass costs one frame of look-ahead. When a token passes,
+a sample near the frame boundary is corrected with its own frame's skew but
+reads neighbors that were corrected by the other generation. This follows
+from the rules above and needs no special case, and the reference model
+reproduces it.
+
+Egress (sco_egress)
+-------------------
+
+TVALID is the frame valid bit. Lane *l* of a valid frame is placed in
+TDATA[16l + 15 : 16l], its over-range flag in TUSER[l] and its parity error
+flag in TUSER[32 + l]. TDATA and TUSER are zero while TVALID is low. There is
+no backpressure. A cycle with TVALID high and TREADY low is an overrun, the
+frame is lost, and ``overrun_o`` is high for one cycle.
+
+Reset
+-----
+
+``rst_ni`` asserts asynchronously and is released through a two-flop
+synchronizer, so the internal reset ends at the second rising edge at which
+``rst_ni`` is high. Frames sampled at those two edges are ignored, and the
+frame sampled at the next edge is the first one processed. While the internal
+reset is asserted, TVALID is low, input frames are ignored, the active
+generation returns to its reset value (identity map and coefficients, every
+set invalid, spare set M, bypass off), the spare state clears and every
+counter clears. Table contents are kept but never trusted, because every set
+is invalid. A reset in mid-traffic drops the frames in the pipeline, and
+TVALID falls in the cycle after ``rst_ni`` falls at the latest.
+
+Internal interface of sco_datapath
+----------------------------------
+
+``sco_datapath`` holds the five units. Its ports are driven by the
+calibration units and the register file in the full design, and by the
+testbench in the datapath tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``
+     - in
+     - logic
+     - frame clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - internal reset, already synchronized
+   * - ``adc_valid_i``
+     - in
+     - logic
+     - frame valid
+   * - ``adc_code_i``
+     - in
+     - ``code_t [L]``
+     - codes, lane l in element l
+   * - ``adc_ovr_i``
+     - in
+     - ``logic [L]``
+     - over-range bits
+   * - ``token_i``
+     - in
+     - logic
+     - the frame presented in this cycle starts ``pending_i``
+   * - ``pending_i``
+     - in
+     - ``generation_t``
+     - pending generation
+   * - ``stuck_threshold_i``
+     - in
+     - ``logic [16]``
+     - run length that marks a lane stuck, 0 disables
+   * - ``overrange_clear_i``
+     - in
+     - logic
+     - clear the over-range counters
+   * - ``stuck_o``
+     - out
+     - ``logic [L]``
+     - lane stuck
+   * - ``overrange_count_o``
+     - out
+     - ``logic [L][32]``
+     - over-range counters
+   * - ``code_frame_o``
+     - out
+     - ``code_frame_t``
+     - ingress output, cycle c + 2
+   * - ``parity_chan_o``
+     - out
+     - ``logic [M]``
+     - channel had a parity error, cycle c + 6
+   * - ``sample_frame_o``
+     - out
+     - ``sample_frame_t``
+     - skew output, cycle c + 28
+   * - ``tbl_req_i``
+     - in
+     - ``tbl_req_t``
+     - spare set request
+   * - ``tbl_ready_o``
+     - out
+     - logic
+     - request port free
+   * - ``tbl_rsp_o``
+     - out
+     - ``tbl_rsp_t``
+     - read data
+   * - ``tbl_refused_o``
+     - out
+     - logic
+     - a write was refused
+   * - ``spare_lock_i``
+     - in
+     - logic
+     - lock the spare against writes
+   * - ``spare_clear_i``
+     - in
+     - logic
+     - mark the spare unwritten
+   * - ``verify_start_i``
+     - in
+     - logic
+     - start a verify pass
+   * - ``spare_status_o``
+     - out
+     - ``spare_status_t``
+     - lock, busy, tag, verified, done and result
+   * - ``m_axis_tvalid_o``
+     - out
+     - logic
+     - TVALID
+   * - ``m_axis_tready_i``
+     - in
+     - logic
+     - TREADY
+   * - ``m_axis_tdata_o``
+     - out
+     - ``logic [512]``
+     - TDATA
+   * - ``m_axis_tuser_o``
+     - out
+     - ``logic [64]``
+     - TUSER
+   * - ``overrun_o``
+     - out
+     - logic
+     - TVALID high with TREADY low

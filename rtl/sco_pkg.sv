@@ -1,0 +1,290 @@
+`ifndef SCO_NUM_CHANNELS
+`define SCO_NUM_CHANNELS 16
+`endif
+`ifndef SCO_CODE_WIDTH
+`define SCO_CODE_WIDTH 12
+`endif
+
+package sco_pkg;
+
+  // build
+  localparam int unsigned NUM_LANES = 32;
+  localparam int unsigned NUM_CHANNELS = `SCO_NUM_CHANNELS;
+  localparam int unsigned CODE_WIDTH = `SCO_CODE_WIDTH;
+  localparam int unsigned LANES_PER_CHANNEL = NUM_LANES / NUM_CHANNELS;
+  localparam int unsigned NUM_SETS = NUM_CHANNELS + 1;
+  localparam int unsigned NUM_TABLES = NUM_LANES + LANES_PER_CHANNEL;
+  localparam int unsigned NUM_CODES = 1 << CODE_WIDTH;
+  localparam int unsigned NUM_PAIRS = NUM_CODES / 2;
+
+  // index widths
+  localparam int unsigned LANE_W = $clog2(NUM_LANES);
+  localparam int unsigned CHAN_W = $clog2(NUM_CHANNELS);
+  localparam int unsigned SET_W = $clog2(NUM_SETS);
+  localparam int unsigned TABLE_W = $clog2(NUM_TABLES);
+  localparam int unsigned COPY_W = (LANES_PER_CHANNEL > 1) ? $clog2(LANES_PER_CHANNEL) : 1;
+  localparam int unsigned PAIR_W = CODE_WIDTH - 1;
+
+  // sample formats
+  localparam int unsigned FRAC_BITS = 4;
+  localparam int unsigned DELTA_W = 8;
+  localparam int unsigned ENTRY_W = DELTA_W + 1;
+  localparam int unsigned FINE_W = CODE_WIDTH + FRAC_BITS + 1;
+  localparam int unsigned GAIN_W = 18;
+  localparam int unsigned GAIN_FRAC = 17;
+  localparam int unsigned SKEW_W = 16;
+  localparam int unsigned SKEW_FRAC = 16;
+  localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned PASS_W = SAMPLE_W + 2;
+  localparam int unsigned GAIN_SHIFT = CODE_WIDTH + FRAC_BITS + 1;
+
+  // latency in cycles, per unit and end to end
+  localparam int unsigned INGRESS_LATENCY = 2;
+  localparam int unsigned LUTPOOL_LATENCY = 4;
+  localparam int unsigned OGAIN_LATENCY = 4;
+  localparam int unsigned SKEW_LATENCY = 18;
+  localparam int unsigned EGRESS_LATENCY = 1;
+  localparam int unsigned DATAPATH_LATENCY = INGRESS_LATENCY + LUTPOOL_LATENCY + OGAIN_LATENCY
+      + SKEW_LATENCY + EGRESS_LATENCY;
+
+  // ingress counters
+  localparam int unsigned RUN_W = 16;
+  localparam int unsigned COUNT_W = 32;
+
+  // apb
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // stream
+  localparam int unsigned TDATA_W = NUM_LANES * SAMPLE_W;
+  localparam int unsigned TUSER_W = 2 * NUM_LANES;
+
+  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [CHAN_W-1:0] chan_t;
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [COPY_W-1:0] copy_t;
+  typedef logic [PAIR_W-1:0] pair_t;
+  typedef logic [CODE_WIDTH-1:0] code_t;
+  typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef logic signed [FINE_W-1:0] fine_t;
+  typedef logic [GAIN_W-1:0] gain_t;
+  typedef logic signed [SKEW_W-1:0] skew_t;
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+
+  // table entry: even parity over the delta
+  typedef struct packed {
+    logic   parity;
+    delta_t delta;
+  } entry_t;
+
+  // frame control, travels with the data through every stage
+  typedef struct packed {
+    logic                      valid;
+    logic                      token;
+    logic [NUM_LANES-1:0]      overrange;
+    logic [NUM_LANES-1:0]      parity_error;
+    chan_t [NUM_LANES-1:0]     chan;
+  } frame_ctl_t;
+
+  typedef struct packed {
+    frame_ctl_t           ctl;
+    code_t [NUM_LANES-1:0] code;
+  } code_frame_t;
+
+  typedef struct packed {
+    frame_ctl_t            ctl;
+    fine_t [NUM_LANES-1:0] fine;
+  } fine_frame_t;
+
+  typedef struct packed {
+    frame_ctl_t              ctl;
+    sample_t [NUM_LANES-1:0] sample;
+  } sample_frame_t;
+
+  // coefficients of one channel
+  typedef struct packed {
+    fine_t offset;
+    gain_t gain;
+    skew_t skew;
+  } coef_t;
+
+  typedef coef_t [NUM_CHANNELS-1:0] coef_bank_t;
+
+  typedef struct packed {
+    logic lut;
+    logic ogain;
+    logic skew;
+  } bypass_t;
+
+  // channel of each time slot
+  typedef chan_t [NUM_CHANNELS-1:0] lanemap_t;
+
+  // table set of each channel, the spare set and the set valid bits
+  typedef struct packed {
+    logic [NUM_SETS-1:0]    valid;
+    set_t                   spare;
+    set_t [NUM_CHANNELS-1:0] set_of;
+  } tblmap_t;
+
+  // everything a generation token loads
+  typedef struct packed {
+    lanemap_t   lanemap;
+    tblmap_t    tblmap;
+    coef_bank_t coef;
+    bypass_t    bypass;
+  } generation_t;
+
+  localparam gain_t GAIN_ONE = gain_t'(1 << GAIN_FRAC);
+
+  // spare set access
+  typedef enum logic [1:0] {
+    WRITER_NONE   = 2'd0,
+    WRITER_SOLVER = 2'd1,
+    WRITER_APB    = 2'd2,
+    WRITER_MIXED  = 2'd3
+  } writer_e;
+
+  typedef enum logic [2:0] {
+    VERIFY_PASS     = 3'd0,
+    VERIFY_WRITER   = 3'd1,
+    VERIFY_PARITY   = 3'd2,
+    VERIFY_MISMATCH = 3'd3,
+    VERIFY_MONOTONE = 3'd4
+  } verify_e;
+
+  typedef struct packed {
+    logic         valid;
+    logic         write;
+    writer_e      writer;
+    copy_t        copy;
+    pair_t        pair;
+    entry_t [1:0] data;
+  } tbl_req_t;
+
+  typedef struct packed {
+    logic         valid;
+    entry_t [1:0] data;
+  } tbl_rsp_t;
+
+  typedef struct packed {
+    logic    locked;
+    logic    busy;
+    writer_e tag;
+    logic    verified;
+    logic    done;
+    verify_e result;
+  } spare_status_t;
+
+  // statistics snapshot
+  localparam int unsigned STAT_W = 48;
+
+  typedef enum logic [2:0] {
+    STAT_SUM      = 3'd0,
+    STAT_SQUARE   = 3'd1,
+    STAT_DIFF     = 3'd2,
+    STAT_LAG1     = 3'd3,
+    STAT_LAG2     = 3'd4,
+    STAT_DIFF2    = 3'd5,
+    STAT_OVERRANGE = 3'd6
+  } stat_e;
+
+  localparam int unsigned NUM_STATS = 7;
+
+  typedef enum logic {
+    SNAP_FULL = 1'b0,
+    SNAP_HALF = 1'b1
+  } snap_e;
+
+  typedef struct packed {
+    logic  valid;
+    snap_e snap;
+    chan_t slot;
+    stat_e stat;
+  } stats_req_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic signed [STAT_W-1:0] data;
+  } stats_rsp_t;
+
+  // fault log
+  typedef enum logic [5:0] {
+    LOG_WINDOW_OUT_OF_BAND = 6'h01,
+    LOG_WINDOW_CLIP        = 6'h02,
+    LOG_WINDOW_SILENT      = 6'h03,
+    LOG_WINDOW_DC          = 6'h04,
+    LOG_WINDOW_SATURATION  = 6'h05,
+    LOG_WINDOW_PARITY      = 6'h06,
+    LOG_WINDOW_GAP         = 6'h07,
+    LOG_WINDOW_BYPASS      = 6'h08,
+    LOG_RUN_FEW_CODES      = 6'h10,
+    LOG_RUN_RAIL           = 6'h11,
+    LOG_RUN_EXCLUSION      = 6'h12,
+    LOG_RUN_GAP            = 6'h13,
+    LOG_RUN_ABANDONED      = 6'h14,
+    LOG_EXCLUDE_STUCK      = 6'h18,
+    LOG_EXCLUDE_DEAD       = 6'h19,
+    LOG_KIND_HOLD          = 6'h1a,
+    LOG_ROLLBACK_METRIC    = 6'h20,
+    LOG_ROLLBACK_TIMEOUT   = 6'h21,
+    LOG_ROLLBACK_CANCEL    = 6'h22,
+    LOG_TABLE_RETIRE       = 6'h23,
+    LOG_FAULT_ROLLBACKS    = 6'h30,
+    LOG_FAULT_BOUND        = 6'h31,
+    LOG_FAULT_ARITHMETIC   = 6'h32,
+    LOG_FAULT_VERIFY       = 6'h33,
+    LOG_FAULT_EXCLUSION    = 6'h34,
+    LOG_FAULT_OVERRUN      = 6'h35
+  } log_code_e;
+
+  localparam int unsigned WINDOW_INDEX_W = 16;
+
+  typedef struct packed {
+    log_code_e                 code;
+    chan_t                     chan;
+    logic [WINDOW_INDEX_W-1:0] window;
+  } log_entry_t;
+
+  // reset values
+  function automatic lanemap_t lanemap_identity();
+    lanemap_t map;
+    for (int slot = 0; slot < NUM_CHANNELS; slot++) begin
+      map[slot] = chan_t'(slot);
+    end
+    return map;
+  endfunction
+
+  function automatic tblmap_t tblmap_reset();
+    tblmap_t map;
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      map.set_of[chan] = set_t'(chan);
+    end
+    map.spare = set_t'(NUM_CHANNELS);
+    map.valid = '0;
+    return map;
+  endfunction
+
+  function automatic coef_t coef_identity();
+    coef_t coef;
+    coef.offset = '0;
+    coef.gain = GAIN_ONE;
+    coef.skew = '0;
+    return coef;
+  endfunction
+
+  function automatic generation_t generation_reset();
+    generation_t gen;
+    gen.lanemap = lanemap_identity();
+    gen.tblmap = tblmap_reset();
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      gen.coef[chan] = coef_identity();
+    end
+    gen.bypass = '0;
+    return gen;
+  endfunction
+
+  function automatic logic entry_parity(delta_t delta);
+    return ^delta;
+  endfunction
+
+endpackage
