@@ -20,7 +20,8 @@ Parameters and builds
 
 All parameters are in ``sco_pkg``. The number of channels and the code width
 are set at compile time by the macros ``SCO_NUM_CHANNELS`` and
-``SCO_CODE_WIDTH``.
+``SCO_CODE_WIDTH``. ``SCO_NUM_LANES`` exists only for the formal proofs, which
+run at reduced sizes (L = 8, M = 4).
 
 .. list-table::
    :header-rows: 1

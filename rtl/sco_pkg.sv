@@ -1,3 +1,6 @@
+`ifndef SCO_NUM_LANES
+`define SCO_NUM_LANES 32
+`endif
 `ifndef SCO_NUM_CHANNELS
 `define SCO_NUM_CHANNELS 16
 `endif
@@ -8,7 +11,7 @@
 package sco_pkg;
 
   // build
-  localparam int unsigned NUM_LANES = 32;
+  localparam int unsigned NUM_LANES = `SCO_NUM_LANES;
   localparam int unsigned NUM_CHANNELS = `SCO_NUM_CHANNELS;
   localparam int unsigned CODE_WIDTH = `SCO_CODE_WIDTH;
   localparam int unsigned LANES_PER_CHANNEL = NUM_LANES / NUM_CHANNELS;
