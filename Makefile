@@ -1,0 +1,60 @@
+SHELL := /bin/bash
+NPROC ?= $(shell nproc)
+BUILDS := 16,12 8,12 4,12 16,10 16,14 4,10
+RTL_FILES = $(shell grep -v '^+' rtl/sco_top.f)
+
+include tools/tools.mk
+
+export SCO_SIM_RUN := $(SIM_RUN)
+
+.PHONY: all ci lint test elab formal mutants model-test synth pnr clean
+
+all: lint test elab
+
+# what continuous integration runs, every step even after a failure
+ci:
+	@status=0; for step in lint test elab mutants; do \
+	  $(MAKE) --no-print-directory $$step || { echo "FAIL make $$step"; status=1; }; \
+	done; exit $$status
+
+# verilator -Wall and slang on every build
+lint:
+	@failed=0; for build in $(BUILDS); do \
+	  defs="$$(echo $$build | awk -F, '{print "+define+SCO_NUM_CHANNELS="$$1" +define+SCO_CODE_WIDTH="$$2}')"; \
+	  if verilator --lint-only -Wall rtl/lint.vlt -f rtl/sco_top.f $$defs --top-module sco_top; \
+	  then echo "PASS lint verilator $$build"; else echo "FAIL lint verilator $$build"; failed=$$((failed+1)); fi; \
+	  if slang -q -f rtl/sco_top.f $$defs --top sco_top -Weverything; \
+	  then echo "PASS lint slang $$build"; else echo "FAIL lint slang $$build"; failed=$$((failed+1)); fi; \
+	done; echo "$$((12-failed)) passed, $$failed failed"; test $$failed -eq 0
+
+model-test:
+	cd dv/model && python3 -m pytest -q tests
+
+test: model-test
+	python3 dv/run_tests.py --jobs $(NPROC)
+
+# synthesis reads the whole design, no latch, loop, undriven or multiply driven net
+elab:
+	@failed=0; for build in $(BUILDS); do \
+	  defs="$$(echo $$build | awk -F, '{print "+define+SCO_NUM_CHANNELS="$$1" +define+SCO_CODE_WIDTH="$$2}')"; \
+	  if $(ELAB_CMD) +incdir+rtl $$defs $(RTL_FILES) > build/elab_$${build/,/_}.log 2>&1; \
+	  then echo "PASS elab $$build"; else echo "FAIL elab $$build"; tail -20 build/elab_$${build/,/_}.log; failed=$$((failed+1)); fi; \
+	done; echo "$$((6-failed)) passed, $$failed failed"; test $$failed -eq 0
+
+formal:
+	@failed=0; for job in formal/*/*.sby; do \
+	  dir=$$(dirname $$job); \
+	  if (cd $$dir && TMPDIR=/tmp sby -f $$(basename $$job) > /dev/null); \
+	  then echo "PASS formal $$job"; else echo "FAIL formal $$job"; failed=$$((failed+1)); fi; \
+	done; echo "$$(ls formal/*/*.sby | wc -l) proofs, $$failed failed"; test $$failed -eq 0
+
+mutants:
+	python3 dv/mutants/run.py
+
+clean:
+	rm -rf build
+
+build:
+	mkdir -p build
+
+elab lint: | build
