@@ -23,7 +23,7 @@ lint:
 	  defs="$$(echo $$build | awk -F, '{print "+define+SCO_NUM_CHANNELS="$$1" +define+SCO_CODE_WIDTH="$$2}')"; \
 	  if verilator --lint-only -Wall rtl/lint.vlt -f rtl/sco_top.f $$defs --top-module sco_top; \
 	  then echo "PASS lint verilator $$build"; else echo "FAIL lint verilator $$build"; failed=$$((failed+1)); fi; \
-	  if slang -q -f rtl/sco_top.f $$defs --top sco_top -Weverything; \
+	  if slang -q -Wextra -Werror -f rtl/sco_top.f $$defs --top sco_top; \
 	  then echo "PASS lint slang $$build"; else echo "FAIL lint slang $$build"; failed=$$((failed+1)); fi; \
 	done; echo "$$((12-failed)) passed, $$failed failed"; test $$failed -eq 0
 
@@ -41,12 +41,13 @@ elab:
 	  then echo "PASS elab $$build"; else echo "FAIL elab $$build"; tail -20 build/elab_$${build/,/_}.log; failed=$$((failed+1)); fi; \
 	done; echo "$$((6-failed)) passed, $$failed failed"; test $$failed -eq 0
 
-formal:
-	@failed=0; for job in formal/*/*.sby; do \
-	  dir=$$(dirname $$job); \
-	  if (cd $$dir && TMPDIR=/tmp sby -f $$(basename $$job) > /dev/null); \
-	  then echo "PASS formal $$job"; else echo "FAIL formal $$job"; failed=$$((failed+1)); fi; \
-	done; echo "$$(ls formal/*/*.sby | wc -l) proofs, $$failed failed"; test $$failed -eq 0
+formal: | build
+	@failed=0; total=0; for job in formal/*/*.sby; do \
+	  name=$$(basename $$job .sby); total=$$((total+1)); \
+	  if (cd $$(dirname $$job) && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/$$name $$name.sby > $(CURDIR)/build/formal_$$name.log 2>&1) \
+	     && grep -q "DONE (PASS, rc=0)" build/formal_$$name.log; \
+	  then echo "PASS formal $$name"; else echo "FAIL formal $$name"; failed=$$((failed+1)); fi; \
+	done; echo "$$((total-failed)) passed, $$failed failed"; test $$failed -eq 0
 
 mutants:
 	python3 dv/mutants/run.py
