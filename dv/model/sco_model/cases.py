@@ -1,0 +1,418 @@
+import tomllib
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .build import GAIN_FRAC, SAMPLE_RATE
+from .fixed import make_entry
+from .generation import Generation, StimulusError
+from .pipeline import DRAIN, FLIP_GUARD, LOCK_GUARD, Pipeline
+from .plant import BandNoise, Multitone, Plant, dbfs_amplitude, reference_errors
+from .stimulus import (Apb, Flip, Frame, Gen, Ready, Reset, TableClear, TableLock, TableRead,
+                       TableVerify, TableWrite)
+from .tables import WRITER_APB, WRITER_SOLVER
+
+WRITERS = {"solver": WRITER_SOLVER, "apb": WRITER_APB}
+PICOSECOND = 1e-12
+
+
+def load_case(path):
+    with open(path, "rb") as source:
+        spec = tomllib.load(source)
+    spec.setdefault("name", str(path).rsplit("/", 1)[-1].removesuffix(".toml"))
+    return spec
+
+
+def tile(values, count):
+    values = np.atleast_1d(np.asarray(values))
+    return np.resize(values, count)
+
+
+@dataclass
+class Case:
+    name: str
+    build: object
+    level: str
+    seed: int
+    commands: list
+    expected: object = None
+    pipeline: object = None
+    measures: list = field(default_factory=list)
+
+
+class RandomCodes:
+    def __init__(self, build, spec, rng):
+        self.build = build
+        self.rng = rng
+        span = spec.get("span")
+        if span is None:
+            self.low, self.high = spec.get("low", 0), spec.get("high", build.codes - 1)
+        else:
+            self.low, self.high = build.mid_code - span, build.mid_code + span - 1
+        self.overrange = spec.get("overrange", 0.0)
+
+    def frames(self, first_sample, count):
+        lanes = self.build.lanes
+        codes = self.rng.integers(self.low, self.high + 1, size=(count, lanes))
+        overrange = self.rng.random((count, lanes)) < self.overrange
+        return codes, overrange
+
+
+class ConstantCodes:
+    def __init__(self, build, spec):
+        self.build = build
+        self.code = spec["code"] if "code" in spec else build.mid_code + spec.get("from_mid", 0)
+
+    def frames(self, first_sample, count):
+        shape = (count, self.build.lanes)
+        return np.full(shape, self.code, dtype=np.int64), np.zeros(shape, dtype=bool)
+
+
+class PlantCodes:
+    def __init__(self, build, plant, analog, lanemap):
+        self.build = build
+        self.plant = plant
+        self.analog = analog
+        self.lanemap = lanemap
+
+    def frames(self, first_sample, count):
+        lanes = self.build.lanes
+        codes, overrange = self.plant.convert(self.analog, first_sample, count * lanes, self.lanemap)
+        return codes.reshape(count, lanes), overrange.reshape(count, lanes)
+
+
+class CaseBuilder:
+    def __init__(self, build, spec):
+        self.build = build
+        self.spec = spec
+        self.level = spec.get("level", "datapath")
+        self.seed = spec.get("seed", 1)
+        self.rng = np.random.default_rng(self.seed)
+        self.plant = self._plant(spec.get("plant", {}))
+        self.commands = []
+        self.frames = 0
+        self.sample = 0
+        self.token_next = False
+        self.pending = Generation.reset(build)
+        self.contents = {}
+        self.measures = []
+        self.signal = RandomCodes(build, {}, self.rng)
+
+    def _plant(self, spec):
+        build = self.build
+        channels = build.channels
+        skew = tile(spec.get("skew_ps", 0.0), channels) * PICOSECOND
+        skewed = int(round(spec.get("skewed_channels", 1.0) * channels))
+        skew[skewed:] = 0.0
+        gain = 1.0 + tile(spec.get("gain_error", 0.0), channels)
+        offset = tile(spec.get("offset_lsb", 0.0), channels)
+        errors = None
+        if spec.get("dnl_lsb") or spec.get("inl_lsb"):
+            errors = reference_errors(build, np.random.default_rng(self.seed + 1),
+                                      spec.get("dnl_lsb", 0.0), spec.get("inl_lsb", 0.0))
+        stuck = {channel: build.mid_code + offset for channel, offset in spec.get("stuck_from_mid", [])}
+        return Plant(build, skew=skew, gain=gain, offset=offset, reference_error=errors,
+                     noise=spec.get("noise_lsb", 0.0), stuck=stuck, dead=tuple(spec.get("dead_channels", [])),
+                     seed=self.seed + 2)
+
+    def _signal(self, spec):
+        build = self.build
+        kind = spec.get("kind", "random")
+        if kind == "random":
+            return RandomCodes(build, spec, self.rng)
+        if kind == "constant":
+            return ConstantCodes(build, spec)
+        if kind == "tone":
+            if "bin" in spec:
+                frequency = spec["bin"] * SAMPLE_RATE / spec.get("record", 1 << 16)
+            else:
+                frequency = spec["frequency_mhz"] * 1e6
+            analog = Multitone(frequency, dbfs_amplitude(spec.get("level_dbfs", -1.0)),
+                               spec.get("phase", 0.0))
+        elif kind == "multitone":
+            frequencies = np.asarray(spec["frequencies_mhz"], dtype=float) * 1e6
+            phases = self.rng.uniform(0, 2 * np.pi, len(frequencies))
+            analog = Multitone(frequencies, dbfs_amplitude(spec.get("level_dbfs", -12.0)), phases)
+        elif kind == "noise":
+            analog = BandNoise(spec.get("low_mhz", 5.0) * 1e6, spec.get("high_mhz", 1800.0) * 1e6,
+                               spec.get("level_dbfs", -12.0), int(self.rng.integers(1 << 31)))
+        else:
+            raise StimulusError(f"unknown signal kind {kind}")
+        lanemap = spec.get("lanemap")
+        return PlantCodes(build, self.plant, analog, None if lanemap is None else tile(lanemap, build.channels))
+
+    def build_case(self):
+        for step in self.spec.get("step", []):
+            handler = getattr(self, f"_step_{step.get('do', 'traffic')}", None)
+            if handler is None:
+                raise StimulusError(f"unknown step {step.get('do')}")
+            handler(step)
+            if "frames" in step and step.get("do", "traffic") not in ("traffic", "idle"):
+                self._emit(step["frames"], step)
+        self._idle(DRAIN + 8)
+        self._guard_flips()
+        return Case(name=self.spec["name"], build=self.build, level=self.level, seed=self.seed,
+                    commands=self.commands, measures=self.measures)
+
+    def _positions(self, spec, frames):
+        if spec is None:
+            return []
+        if isinstance(spec, list):
+            return [(int(start), int(length)) for start, length in spec]
+        lengths = spec.get("length", [1, 1])
+        bursts = []
+        for _ in range(spec.get("count", 1)):
+            length = int(self.rng.integers(lengths[0], lengths[1] + 1))
+            start = int(self.rng.integers(0, max(1, frames - length)))
+            bursts.append((start, length))
+        return sorted(bursts)
+
+    def _emit(self, frames, options=None, extra=None, valid=True):
+        options = options or {}
+        extra = extra or {}
+        lanes = self.build.lanes
+        codes, overrange = self.signal.frames(self.sample, frames)
+        frame_valid = np.full(frames, bool(valid))
+        for start, length in self._positions(options.get("gaps"), frames):
+            frame_valid[start:start + length] = False
+        garbage = ~frame_valid
+        codes[garbage] = self.rng.integers(0, self.build.codes, size=(int(garbage.sum()), lanes))
+        overrange[garbage] = self.rng.random((int(garbage.sum()), lanes)) < 0.5
+        probability = options.get("overrange", 0.0)
+        if probability:
+            overrange |= self.rng.random(overrange.shape) < probability
+
+        ready_low = {}
+        for start, length in self._positions(options.get("ready"), frames):
+            ready_low.setdefault(start, []).append(Ready(False))
+            ready_low.setdefault(start + length, []).append(Ready(True))
+
+        self._measure(options.get("measure"), self.frames, frames)
+
+        for index in range(frames):
+            self.commands += ready_low.get(index, [])
+            self.commands += extra.get(index, [])
+            bits = sum(1 << lane for lane in range(lanes) if overrange[index, lane])
+            frame = Frame(valid=bool(frame_valid[index]), codes=codes[index].copy(), overrange=bits,
+                          token=self.token_next)
+            self.token_next = False
+            self.commands.append(frame)
+            self.frames += 1
+            self.sample += lanes
+        for index in sorted(key for key in ready_low if key >= frames):
+            self.commands += ready_low[index]
+
+    def _measure(self, spec, first, frames):
+        if spec is None:
+            return
+        count = spec.get("frames", frames)
+        window = {"name": spec["name"], "first": first + (frames - count) // 2, "count": count}
+        if isinstance(getattr(self.signal, "analog", None), Multitone):
+            window["tone"] = float(self.signal.analog.frequencies[0])
+        self.measures.append(window)
+
+    def _idle(self, frames):
+        self._emit(frames, valid=False)
+
+    def _step_traffic(self, step):
+        if "signal" in step:
+            self.signal = self._signal(step["signal"])
+        self._emit(step.get("frames", 1), step)
+
+    def _step_idle(self, step):
+        self._idle(step.get("frames", 1))
+
+    def _step_ready(self, step):
+        self.commands.append(Ready(bool(step["value"])))
+
+    def _step_reset(self, step):
+        if self.token_next:
+            raise StimulusError("reset while a token waits for its frame")
+        self.commands.append(Reset(step.get("cycles", 1)))
+        for write, address, data in step.get("apb", []):
+            self.commands.append(Apb(bool(write), address, data))
+
+    def _step_apb(self, step):
+        self.commands.append(Apb(bool(step.get("write", 0)), step.get("address", 0), step.get("data", 0)))
+
+    def _step_generation(self, step):
+        build = self.build
+        channels = build.channels
+        generation = self.pending
+        changes = {}
+
+        coefficients = step.get("coef", "keep")
+        if coefficients == "identity":
+            reset = Generation.reset(build)
+            changes.update(offset=reset.offset, gain=reset.gain, skew=reset.skew)
+        elif coefficients == "random":
+            offset_range = int(round(step.get("offset_lsb", 16.0) * 16))
+            gain_range = step.get("gain_error", 0.05)
+            skew_range = step.get("skew_range", 3355)
+            changes["offset"] = self.rng.integers(-offset_range, offset_range + 1, channels)
+            gain = (1 << GAIN_FRAC) * (1.0 + self.rng.uniform(-gain_range, gain_range, channels))
+            changes["gain"] = np.round(gain).astype(np.int64)
+            changes["skew"] = self.rng.integers(-skew_range, skew_range + 1, channels)
+        elif coefficients == "plant":
+            offset, gain, skew = self.plant.oracle()
+            changes.update(offset=offset, gain=gain, skew=skew)
+        elif coefficients != "keep":
+            raise StimulusError(f"unknown coefficients {coefficients}")
+        for key in ("offset", "gain", "skew"):
+            if key in step:
+                changes[key] = tile(step[key], channels)
+        if "skew_delta" in step:
+            base = np.asarray(changes.get("skew", generation.skew))
+            changes["skew"] = base + tile(step["skew_delta"], channels)
+
+        lanemap = step.get("lanemap", "keep")
+        if lanemap == "identity":
+            changes["lanemap"] = range(channels)
+        elif lanemap == "random":
+            changes["lanemap"] = self.rng.permutation(channels)
+        elif isinstance(lanemap, int):
+            changes["lanemap"] = np.roll(np.asarray(generation.lanemap), lanemap)
+        elif isinstance(lanemap, list):
+            changes["lanemap"] = tile(lanemap, channels)
+        generation = generation.with_changes(**changes)
+
+        if "swap" in step:
+            channel = step["swap"]
+            set_of = list(generation.set_of)
+            set_of[channel], spare = generation.spare, set_of[channel]
+            valid = generation.valid
+            if step.get("validate", True):
+                valid |= 1 << set_of[channel]
+            generation = generation.with_changes(set_of=set_of, spare=spare, valid=valid)
+        for channel in step.get("retire", []):
+            generation = generation.with_changes(valid=generation.valid & ~(1 << generation.set_of[channel]))
+        for channel in step.get("validate_channels", []):
+            generation = generation.with_changes(valid=generation.valid | (1 << generation.set_of[channel]))
+
+        bypass = step.get("bypass", {})
+        generation = generation.with_changes(
+            bypass_lut=bool(bypass.get("lut", generation.bypass_lut)),
+            bypass_ogain=bool(bypass.get("ogain", generation.bypass_ogain)),
+            bypass_skew=bool(bypass.get("skew", generation.bypass_skew)))
+
+        generation.check(build)
+        self.pending = generation
+        self.commands.append(Gen(generation))
+        if step.get("token", True):
+            self.token_next = True
+            if step.get("token_frame") == "gap":
+                self._idle(1)
+
+    def _step_tokens(self, step):
+        first = self.frames
+        choices = step["generations"]
+        options = {key: value for key, value in step.items() if key != "measure"}
+        for index in range(step.get("count", len(choices))):
+            start = self.frames
+            self._step_generation(choices[index % len(choices)])
+            self._emit(step.get("every", 40) - (self.frames - start), options)
+        self._measure(step.get("measure"), first, self.frames - first)
+
+    def _deltas(self, kind):
+        codes = self.build.codes
+        if kind == "monotone":
+            steps = self.rng.integers(-12, 13, codes)
+            return np.clip(np.cumsum(steps) // 4 + int(self.rng.integers(-40, 41)), -128, 127)
+        if kind == "random":
+            return self.rng.integers(-128, 128, codes)
+        if kind == "zero":
+            return np.zeros(codes, dtype=np.int64)
+        if kind == "ramp":
+            return (np.arange(codes) % 256) - 128
+        raise StimulusError(f"unknown table content {kind}")
+
+    def _content(self, step):
+        kind = step.get("content", "monotone")
+        if kind in self.contents:
+            entries = self.contents[kind].copy()
+        else:
+            entries = make_entry(self._deltas(kind))
+        for entry in step.get("steep_at", []):
+            entries[entry - 1] = make_entry(0)
+            entries[entry] = make_entry(-17)
+        for entry in step.get("parity_errors", []):
+            entries[entry] ^= 1 << 8
+        if "name" in step:
+            self.contents[step["name"]] = entries.copy()
+        return entries
+
+    def _pairs(self, spec):
+        pairs = self.build.pairs
+        if spec == "all":
+            return list(range(pairs))
+        return [pair % pairs for pair in spec]
+
+    def _step_write(self, step):
+        entries = self._content(step)
+        pairs = self._pairs(step.get("pairs", "all"))
+        writer = WRITERS[step.get("writer", "solver")]
+        interval = step.get("interval", 1)
+        extra = {}
+        for index, pair in enumerate(pairs):
+            request = TableWrite(writer, pair, (int(entries[2 * pair]), int(entries[2 * pair + 1])))
+            extra.setdefault(index * interval, []).append(request)
+        self._emit(max(step.get("span", 0), len(pairs) * interval), step, extra)
+
+    def _step_read(self, step):
+        copies = step.get("copies", "all")
+        copies = range(self.build.lanes_per_channel) if copies == "all" else copies
+        interval = step.get("interval", 2)
+        extra = {}
+        reads = [(copy, pair) for pair in self._pairs(step.get("pairs", [0, -1])) for copy in copies]
+        for index, (copy, pair) in enumerate(reads):
+            extra.setdefault(index * interval, []).append(TableRead(copy, pair))
+        self._emit(len(reads) * interval + 2, step, extra)
+
+    def _step_verify(self, step):
+        self.commands.append(TableVerify())
+        self._emit(step.get("wait", self.build.verify_cycles + 8), step)
+
+    def _step_clear(self, step):
+        self.commands.append(TableClear())
+        self._emit(step.get("wait", 2), step)
+
+    def _step_lock(self, step):
+        self.commands.append(TableLock(bool(step.get("value", 1))))
+        self._emit(step.get("wait", LOCK_GUARD + 2), step)
+
+    def _step_flip(self, step):
+        build = self.build
+        per_channel = build.lanes_per_channel
+        copy = step.get("copy", 0) % per_channel
+        if "table" in step:
+            table = step["table"]
+        elif step.get("spare"):
+            table = self.pending.spare * per_channel + copy
+        else:
+            table = self.pending.set_of[step.get("channel", 0)] * per_channel + copy
+        entry = step.get("entry", build.mid_code + step.get("entry_from_mid", 0))
+        self.commands.append(Flip(table, entry, step.get("bit", 0)))
+
+    def _guard_flips(self):
+        # keep a flipped entry out of the lanes that may read it near the flip, because the
+        # cycle of a flip relative to the table read is not specified
+        build = self.build
+        frames = [command for command in self.commands if isinstance(command, Frame)]
+        position = 0
+        for command in self.commands:
+            if isinstance(command, Frame):
+                position += 1
+            elif isinstance(command, Flip):
+                copy = command.table % build.lanes_per_channel
+                lanes = np.arange(build.lanes) // build.channels == copy
+                for frame in frames[max(0, position - FLIP_GUARD - 1):position + FLIP_GUARD + 1]:
+                    hit = lanes & (frame.codes == command.entry)
+                    frame.codes[hit] = command.entry ^ 1
+
+
+def build_case(build, spec):
+    case = CaseBuilder(build, spec).build_case()
+    pipeline = Pipeline(build, case.level)
+    case.expected = pipeline.run(case.commands)
+    case.pipeline = pipeline
+    return case

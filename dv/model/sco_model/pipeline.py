@@ -1,0 +1,234 @@
+import numpy as np
+
+from .build import LATENCY
+from .datapath import IngressCounters, fine_samples, offset_gain, skew_correct, tuser_word
+from .generation import GenerationSchedule, StimulusError
+from .stimulus import (Apb, Comment, Expected, Flip, Frame, Gen, Ready, Reset, TableClear, TableLock,
+                       TableRead, TableVerify, TableWrite)
+from .tables import TablePool
+
+TABLE_GUARD = 32
+LOCK_GUARD = 4
+FLIP_GUARD = 8
+DRAIN = 40
+SYNC_CYCLES = 2
+
+DATAPATH_ONLY = (Gen, TableWrite, TableRead, TableClear, TableVerify, TableLock, Flip)
+TABLE_REQUESTS = (TableWrite, TableRead, TableClear, TableVerify)
+
+
+class Pipeline:
+    def __init__(self, build, level="datapath", stuck_threshold=0):
+        if level not in ("top", "datapath"):
+            raise ValueError(f"unknown level {level}")
+        self.build = build
+        self.level = level
+        self.schedule = GenerationSchedule(build)
+        self.tables = TablePool(build)
+        self.ingress = IngressCounters(build, stuck_threshold)
+        self.cycle = 0
+        self.ready = True
+        self.request = None
+        self.lock_request = None
+        self.lock_cycle = None
+        self.request_cycle = None
+        self.spare_token_cycle = None
+        self.frames = []
+        self.frame_cycle = []
+        self.frame_ready = []
+        self.chunks = []
+        self.chunk_start = 0
+        self.segments = []
+        self.segment_start = 0
+        self.flips = []
+
+    def run(self, commands):
+        for command in commands:
+            self.step(command)
+        return self.finish()
+
+    def step(self, command):
+        if self.level == "top" and isinstance(command, DATAPATH_ONLY):
+            raise StimulusError(f"{type(command).__name__} is not available at the top level")
+        if self.level == "datapath" and isinstance(command, Apb):
+            raise StimulusError("APB accesses are top-level only")
+
+        if isinstance(command, Frame):
+            self._frame(command)
+        elif isinstance(command, Gen):
+            self.schedule.set_pending(command.generation, self.cycle)
+        elif isinstance(command, TABLE_REQUESTS):
+            if self.request is not None:
+                raise StimulusError("two spare set requests in one cycle")
+            self.request = command
+        elif isinstance(command, TableLock):
+            self.lock_request = command
+        elif isinstance(command, Flip):
+            self._flush()
+            self.tables.flip(command.table, command.entry, command.bit)
+            self.flips.append((len(self.frames), command.table, command.entry))
+        elif isinstance(command, Ready):
+            self.ready = command.ready
+        elif isinstance(command, Reset):
+            self._reset(command.cycles)
+        elif isinstance(command, Apb):
+            if not command.write:
+                command.data = 0
+            command.error = True
+        elif not isinstance(command, Comment):
+            raise TypeError(f"unknown command {command!r}")
+
+    def _frame(self, frame):
+        if self.level == "top" and frame.token:
+            raise StimulusError("token on a top-level frame")
+        if frame.token:
+            self._flush()
+            previous = self.schedule.token(self.cycle)
+            if previous.spare_differs(self.schedule.active):
+                self._guard(self.request_cycle, "table request before a token that moves the spare")
+                if self.tables.busy(self.cycle):
+                    raise StimulusError(f"token at cycle {self.cycle} moves the spare during a verify pass")
+                self.spare_token_cycle = self.cycle
+                self.tables.change_spare(self.schedule.active.spare)
+        self._lock()
+        self._request()
+
+        overrange = np.array([(frame.overrange >> lane) & 1 for lane in range(self.build.lanes)],
+                             dtype=np.int64)
+        self.ingress.update(frame.valid, frame.codes, overrange)
+        self.frames.append(frame)
+        self.frame_cycle.append(self.cycle)
+        self.frame_ready.append(bool(self.ready))
+        self.cycle += 1
+
+    def _guard(self, cycle, message):
+        if cycle is not None and abs(self.cycle - cycle) <= TABLE_GUARD:
+            raise StimulusError(f"{message} at cycle {self.cycle}")
+
+    def _lock(self):
+        if self.lock_request is None:
+            return
+        self.tables.locked = bool(self.lock_request.locked)
+        self.lock_cycle = self.cycle
+        self.lock_request = None
+
+    def _request(self):
+        request, self.request = self.request, None
+        if request is None:
+            return
+        self._guard(self.spare_token_cycle, "table request after a token that moves the spare")
+        self.request_cycle = self.cycle
+        if isinstance(request, TableWrite):
+            if self.lock_cycle is not None and self.cycle - self.lock_cycle < LOCK_GUARD:
+                raise StimulusError(f"write at cycle {self.cycle} too close to a lock change")
+            request.accepted = self.tables.write(self.cycle, request.writer, request.pair,
+                                                 request.entries)
+        elif isinstance(request, TableRead):
+            request.expected = self.tables.read(self.cycle, request.copy, request.pair)
+        elif isinstance(request, TableClear):
+            self.tables.clear(self.cycle)
+        elif isinstance(request, TableVerify):
+            request.result = self.tables.verify(self.cycle)
+
+    def _flush(self):
+        first, last = self.chunk_start, len(self.frames)
+        if last == first:
+            return
+        build = self.build
+        generation = self.schedule.active
+        frames = self.frames[first:last]
+        codes = np.array([frame.codes for frame in frames], dtype=np.int64)
+        valid = np.array([frame.valid for frame in frames], dtype=bool)
+
+        tables, enabled = generation.lane_tables(build)
+        lane_tables = np.broadcast_to(tables, codes.shape)
+        lane_enabled = np.broadcast_to(enabled, codes.shape)
+        delta, parity_error, unknown = self.tables.lookup(lane_tables, lane_enabled, codes)
+        if (unknown & valid[:, None]).any():
+            raise StimulusError(f"frames {first}..{last - 1} read an unwritten table entry")
+
+        offset, gain = generation.lane_offset_gain(build)
+        y = offset_gain(build, fine_samples(build, codes, delta), offset, gain)
+        tau = np.broadcast_to(generation.lane_skew(build), codes.shape)
+        self.chunks.append({"first": first, "y": y, "tau": tau, "parity_error": parity_error,
+                            "tables": lane_tables, "enabled": lane_enabled, "codes": codes})
+        self.chunk_start = last
+
+    def _reset(self, cycles):
+        if self.request is not None or self.lock_request is not None:
+            raise StimulusError("spare set request pending at a reset")
+        self._flush()
+        self.segments.append((self.segment_start, len(self.frames), True))
+        self.segment_start = len(self.frames)
+        self.schedule.reset()
+        self.tables.reset()
+        self.ingress.reset()
+        self.spare_token_cycle = None
+        self.request_cycle = None
+        self.cycle += cycles + SYNC_CYCLES
+
+    def sample_frames(self, first, last):
+        # frames up to last + 1 must be stepped first, because each pass looks one frame ahead
+        self._flush()
+        if first < self.segment_start or last + 2 > len(self.frames):
+            raise ValueError(f"frames {first}..{last - 1} are not available")
+        begin = max(self.segment_start, first - 2)
+        end = last + 2
+        valid = np.array([frame.valid for frame in self.frames[begin:end]], dtype=bool)
+        y = np.concatenate([chunk["y"] for chunk in self.chunks])[begin:end]
+        tau = np.concatenate([chunk["tau"] for chunk in self.chunks])[begin:end]
+        return skew_correct(y, valid, tau)[first - begin:last - begin]
+
+    def finish(self):
+        self._flush()
+        self.segments.append((self.segment_start, len(self.frames), False))
+        count = len(self.frames)
+        idle = 0
+        while idle < count and not self.frames[count - 1 - idle].valid:
+            idle += 1
+        if idle < DRAIN:
+            raise StimulusError(f"stimulus ends with {idle} idle frames, {DRAIN} needed")
+
+        lanes = self.build.lanes
+        frame_valid = np.array([frame.valid for frame in self.frames], dtype=bool)
+        y = np.concatenate([chunk["y"] for chunk in self.chunks])
+        tau = np.concatenate([chunk["tau"] for chunk in self.chunks])
+        parity_error = np.concatenate([chunk["parity_error"] for chunk in self.chunks])
+        self._check_flips(frame_valid)
+
+        z = np.zeros((count, lanes), dtype=np.int64)
+        out_valid = frame_valid.copy()
+        for first, last, reset_ended in self.segments:
+            if last > first:
+                z[first:last] = skew_correct(y[first:last], frame_valid[first:last], tau[first:last])
+            if reset_ended:
+                out_valid[max(first, last - LATENCY):last] = False
+
+        ready = np.array(self.frame_ready, dtype=bool)
+        overrun = np.zeros(count, dtype=bool)
+        shown = np.flatnonzero(out_valid)
+        overrun[shown] = ~ready[shown + LATENCY]
+
+        tuser = []
+        for index, frame in enumerate(self.frames):
+            if out_valid[index]:
+                overrange = [(frame.overrange >> lane) & 1 for lane in range(lanes)]
+                tuser.append(tuser_word(overrange, parity_error[index]))
+            else:
+                tuser.append(0)
+        data = np.where(out_valid[:, None], z, 0)
+        self.y = y
+        self.z = z
+        return Expected(valid=out_valid, tuser=tuser, data=data, overrun=overrun)
+
+    def _check_flips(self, frame_valid):
+        if not self.flips:
+            return
+        tables = np.concatenate([chunk["tables"] for chunk in self.chunks])
+        enabled = np.concatenate([chunk["enabled"] for chunk in self.chunks])
+        codes = np.concatenate([chunk["codes"] for chunk in self.chunks])
+        for position, table, entry in self.flips:
+            window = slice(max(0, position - FLIP_GUARD), position + FLIP_GUARD)
+            hit = (tables[window] == table) & enabled[window] & (codes[window] == entry)
+            if (hit & frame_valid[window, None]).any():
+                raise StimulusError(f"a valid frame near the flip at frame {position} reads its entry")

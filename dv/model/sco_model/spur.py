@@ -1,0 +1,132 @@
+import argparse
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .build import SAMPLE_RATE
+
+FULL_SCALE = 32768
+LOBE = 4
+HARRIS = (0.35875, 0.48829, 0.14128, 0.01168)
+
+
+def blackman_harris(count):
+    phase = 2 * np.pi * np.arange(count) / count
+    return (HARRIS[0] - HARRIS[1] * np.cos(phase) + HARRIS[2] * np.cos(2 * phase)
+            - HARRIS[3] * np.cos(3 * phase))
+
+
+def power_spectrum(samples, full_scale=FULL_SCALE):
+    # one-sided power per bin relative to a full-scale sine, with a 4-term Blackman-Harris
+    # window, so the 2 * LOBE + 1 bins of a main lobe add up to the tone power wherever it falls
+    samples = np.asarray(samples, dtype=float)
+    count = len(samples)
+    window = blackman_harris(count)
+    spectrum = np.abs(np.fft.rfft(samples * window)) ** 2
+    spectrum[1:] *= 2.0
+    if count % 2 == 0:
+        spectrum[-1] /= 2.0
+    return spectrum / (count * np.sum(window ** 2)) / (full_scale ** 2 / 2.0)
+
+
+def fold(frequency, sample_rate):
+    frequency = np.mod(frequency, sample_rate)
+    return np.where(frequency > sample_rate / 2, sample_rate - frequency, frequency)
+
+
+def lobe_power(spectrum, center):
+    count = 2 * (len(spectrum) - 1)
+    bins = np.arange(center - LOBE, center + LOBE + 1)
+    bins = np.abs(bins)
+    bins = np.where(bins > count // 2, count - bins, bins)
+    return float(np.sum(spectrum[np.unique(bins)]))
+
+
+def interleaving_frequencies(tone, channels, sample_rate=SAMPLE_RATE):
+    spurs = []
+    for k in range(1, channels):
+        base = k * sample_rate / channels
+        spurs.append((f"offset {k}fs/M", float(fold(base, sample_rate))))
+        spurs.append((f"image {k}fs/M+f", float(fold(base + tone, sample_rate))))
+        spurs.append((f"image {k}fs/M-f", float(fold(base - tone, sample_rate))))
+    return spurs
+
+
+@dataclass
+class SpurReport:
+    tone: float
+    tone_dbfs: float
+    spurs: list = field(default_factory=list)
+    skipped: list = field(default_factory=list)
+
+    @property
+    def worst(self):
+        return max(self.spurs, key=lambda spur: spur[2]) if self.spurs else None
+
+    def summary(self):
+        label, frequency, level = self.worst
+        return (f"tone {self.tone / 1e6:.3f} MHz at {self.tone_dbfs:.2f} dBFS, worst interleaving "
+                f"spur {level:.2f} dBFS ({label}, {frequency / 1e6:.3f} MHz)")
+
+
+def measure(samples, channels, sample_rate=SAMPLE_RATE, tone=None, full_scale=FULL_SCALE):
+    # a spur within two lobes of the tone cannot be told from it and is listed as skipped
+    spectrum = power_spectrum(samples, full_scale)
+    count = len(samples)
+    step = sample_rate / count
+    if tone is None:
+        search = spectrum.copy()
+        search[:2 * LOBE + 1] = 0
+        tone_bin = int(np.argmax(search))
+        tone = tone_bin * step
+    tone_bin = int(round(float(fold(tone, sample_rate)) / step))
+    report = SpurReport(tone=tone, tone_dbfs=10 * np.log10(lobe_power(spectrum, tone_bin)))
+    seen = set()
+    for label, frequency in interleaving_frequencies(tone, channels, sample_rate):
+        center = int(round(frequency / step))
+        if center in seen:
+            continue
+        seen.add(center)
+        if abs(center - tone_bin) <= 2 * LOBE:
+            report.skipped.append((label, frequency))
+            continue
+        level = 10 * np.log10(max(lobe_power(spectrum, center), 1e-30))
+        report.spurs.append((label, frequency, level))
+    return report
+
+
+def capture_stream(valid, data, first, count):
+    frames = slice(first, first + count)
+    if not np.all(valid[frames]):
+        raise ValueError(f"frames {first}..{first + count - 1} are not all valid")
+    return data[frames].ravel()
+
+
+def main():
+    from .build import Build
+    from .cases import build_case, load_case
+    from .stimulus import read_expected
+
+    parser = argparse.ArgumentParser(description="measure interleaving spurs")
+    parser.add_argument("--build", required=True, help="M,N")
+    parser.add_argument("--case", required=True, help="scenario whose measure windows are used")
+    parser.add_argument("--capture", help="captured output in the expect.txt format")
+    args = parser.parse_args()
+
+    build = Build.parse(args.build)
+    case = build_case(build, load_case(args.case))
+    if args.capture:
+        valid, _, data = read_expected(args.capture, build.lanes)
+    else:
+        valid, data = case.expected.valid, case.expected.data
+    worst = -np.inf
+    for window in case.measures:
+        samples = capture_stream(valid, data, window["first"], window["count"])
+        report = measure(samples, build.channels, tone=window.get("tone"))
+        worst = max(worst, report.worst[2])
+        print(f"{window['name']}: {report.summary()}")
+    print(f"worst {worst:.2f} dBFS")
+
+
+if __name__ == "__main__":
+    main()

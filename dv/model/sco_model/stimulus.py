@@ -1,0 +1,172 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .generation import Generation
+from .tables import (VERIFY_MISMATCH, VERIFY_MONOTONE, VERIFY_PARITY, VERIFY_PASS,
+                     VERIFY_WRITER)
+
+# verify_e encoding of sco_pkg
+VERIFY_CODES = {VERIFY_PASS: 0, VERIFY_WRITER: 1, VERIFY_PARITY: 2, VERIFY_MISMATCH: 3,
+                VERIFY_MONOTONE: 4}
+
+
+@dataclass
+class Frame:
+    valid: bool
+    codes: np.ndarray
+    overrange: int = 0
+    token: bool = False
+
+    def line(self, build):
+        codes = " ".join(f"{int(code):0{build.code_digits}x}" for code in self.codes)
+        return f"frame {int(self.valid)} {int(self.token)} {self.overrange:0{build.lanes // 4}x} {codes}"
+
+
+@dataclass
+class Gen:
+    generation: Generation
+
+    def line(self, build):
+        return self.generation.line(build)
+
+
+@dataclass
+class TableWrite:
+    writer: int
+    pair: int
+    entries: tuple
+    accepted: bool = None
+
+    def line(self, build):
+        text = f"twrite {self.writer:x} {self.pair:x} {self.entries[0]:03x} {self.entries[1]:03x}"
+        if self.accepted is not None:
+            text += f" {0 if self.accepted else 1}"
+        return text
+
+
+@dataclass
+class TableRead:
+    copy: int
+    pair: int
+    expected: tuple = None
+
+    def line(self, build):
+        return f"tread {self.copy:x} {self.pair:x} {self.expected[0]:03x} {self.expected[1]:03x}"
+
+
+@dataclass
+class TableClear:
+    def line(self, build):
+        return "tclear"
+
+
+@dataclass
+class TableVerify:
+    result: str = None
+
+    def line(self, build):
+        if self.result is None:
+            return "tverify"
+        return f"tverify {VERIFY_CODES[self.result]:x}"
+
+
+@dataclass
+class TableLock:
+    locked: bool
+
+    def line(self, build):
+        return f"tlock {int(self.locked)}"
+
+
+@dataclass
+class Flip:
+    table: int
+    entry: int
+    bit: int
+
+    def line(self, build):
+        return f"flip {self.table:x} {self.entry:x} {self.bit:x}"
+
+
+@dataclass
+class Ready:
+    ready: bool
+
+    def line(self, build):
+        return f"ready {int(self.ready)}"
+
+
+@dataclass
+class Reset:
+    cycles: int
+
+    def line(self, build):
+        return f"reset {self.cycles}"
+
+
+@dataclass
+class Apb:
+    write: bool
+    address: int
+    data: int = 0
+    error: bool = None
+
+    def line(self, build):
+        return f"apb {int(self.write)} {self.address:04x} {self.data:08x} {int(self.error)}"
+
+
+@dataclass
+class Comment:
+    text: str
+
+    def line(self, build):
+        return f"# {self.text}"
+
+
+@dataclass
+class Expected:
+    valid: np.ndarray
+    tuser: list
+    data: np.ndarray
+    overrun: np.ndarray = field(default=None)
+
+    def lines(self):
+        for index in range(len(self.valid)):
+            words = " ".join(f"{int(value) & 0xFFFF:04x}" for value in self.data[index])
+            yield f"{int(self.valid[index])} {self.tuser[index]:016x} {words}"
+
+
+def write_stimulus(path, build, commands, header=()):
+    with open(path, "w") as out:
+        for text in header:
+            out.write(f"# {text}\n")
+        for command in commands:
+            out.write(command.line(build) + "\n")
+
+
+def write_expected(path, expected, header=()):
+    with open(path, "w") as out:
+        for text in header:
+            out.write(f"# {text}\n")
+        for line in expected.lines():
+            out.write(line + "\n")
+
+
+def read_expected(path, lanes=32):
+    valid, tuser, data = [], [], []
+    with open(path) as source:
+        for line in source:
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            valid.append(fields[0] == "1")
+            tuser.append(int(fields[1], 16))
+            words = np.array([int(word, 16) for word in fields[2:2 + lanes]], dtype=np.int64)
+            data.append(np.where(words >= 0x8000, words - 0x10000, words))
+    return np.array(valid, dtype=bool), tuser, np.array(data, dtype=np.int64).reshape(-1, lanes)
+
+
+def read_stimulus(path):
+    with open(path) as source:
+        return [line.split() for line in source if line.strip() and not line.startswith("#")]
