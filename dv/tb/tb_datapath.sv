@@ -1,0 +1,238 @@
+module tb_datapath;
+
+  timeunit 1ps;
+  timeprecision 1ps;
+
+  import sco_pkg::*;
+  import sco_tb_pkg::*;
+
+  localparam int unsigned HALF_PERIOD = 1250;
+  localparam int unsigned SAMPLE_DELAY = 625;
+  localparam int unsigned PARITY_LATENCY = INGRESS_LATENCY + LUTPOOL_LATENCY;
+  localparam int unsigned RAM_BIT_W = $clog2(2 * ENTRY_W);
+
+  logic                                clk;
+  logic                                rst_n;
+  logic                                rst_sync_n;
+  logic                                adc_valid;
+  code_t [NUM_LANES-1:0]               adc_code;
+  logic [NUM_LANES-1:0]                adc_ovr;
+  logic                                token;
+  generation_t                         pending;
+  logic [RUN_W-1:0]                    stuck_threshold;
+  logic                                overrange_clear;
+  logic [NUM_LANES-1:0]                stuck;
+  logic [NUM_LANES-1:0][COUNT_W-1:0]   overrange_count;
+  code_frame_t                         code_frame;
+  logic [NUM_CHANNELS-1:0]             parity_chan;
+  sample_frame_t                       sample_frame;
+  tbl_req_t                            tbl_req;
+  logic                                tbl_ready;
+  tbl_rsp_t                            tbl_rsp;
+  logic                                tbl_refused;
+  logic                                spare_lock;
+  logic                                spare_clear;
+  logic                                verify_start;
+  spare_status_t                       spare_status;
+  logic                                tvalid;
+  logic                                tready;
+  logic [TDATA_W-1:0]                  tdata;
+  logic [TUSER_W-1:0]                  tuser;
+  logic                                overrun;
+
+  sco_bench bench;
+  sco_expected_frame code_due[$];
+  logic [NUM_CHANNELS-1:0] parity_history [HISTORY_DEPTH];
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(HALF_PERIOD) clk = ~clk;
+    end
+  end
+
+  // the datapath takes the synchronized reset, as in the top level
+  sco_rst_sync u_rst_sync (
+    .clk_i (clk),
+    .rst_ni(rst_n),
+    .rst_no(rst_sync_n)
+  );
+
+  sco_datapath dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_sync_n),
+    .adc_valid_i      (adc_valid),
+    .adc_code_i       (adc_code),
+    .adc_ovr_i        (adc_ovr),
+    .token_i          (token),
+    .pending_i        (pending),
+    .stuck_threshold_i(stuck_threshold),
+    .overrange_clear_i(overrange_clear),
+    .stuck_o          (stuck),
+    .overrange_count_o(overrange_count),
+    .code_frame_o     (code_frame),
+    .parity_chan_o    (parity_chan),
+    .sample_frame_o   (sample_frame),
+    .tbl_req_i        (tbl_req),
+    .tbl_ready_o      (tbl_ready),
+    .tbl_rsp_o        (tbl_rsp),
+    .tbl_refused_o    (tbl_refused),
+    .spare_lock_i     (spare_lock),
+    .spare_clear_i    (spare_clear),
+    .verify_start_i   (verify_start),
+    .spare_status_o   (spare_status),
+    .m_axis_tvalid_o  (tvalid),
+    .m_axis_tready_i  (tready),
+    .m_axis_tdata_o   (tdata),
+    .m_axis_tuser_o   (tuser),
+    .overrun_o        (overrun)
+  );
+
+  // parity flips, one generate branch per table because the RAM path needs constant indices
+  event flip_event;
+  int unsigned flip_table;
+  logic [PAIR_W-1:0] flip_address;
+  logic [RAM_BIT_W-1:0] flip_bit;
+
+  for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : gen_flip
+    always @(flip_event) begin
+      if (flip_table == table_index) begin
+        dut.u_lutpool.gen_table[table_index].u_ram.flip(flip_address, flip_bit);
+      end
+    end
+  end
+
+  // ingress tap, checked for frames that no reset interrupted
+  function automatic void check_code_frame(longint cycle);
+    sco_expected_frame entry;
+    bit ok;
+    if (code_due.size() == 0 || code_due[0].drive_cycle + longint'(INGRESS_LATENCY) != cycle) begin
+      return;
+    end
+    entry = code_due.pop_front();
+    ok = code_frame.ctl.valid === entry.frame.valid && code_frame.ctl.token === entry.frame.token;
+    if (ok && entry.frame.valid) begin
+      ok = code_frame.code === entry.frame.code
+          && code_frame.ctl.overrange === entry.frame.overrange;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (code_frame.ctl.chan[lane] !== entry.lanemap[lane % NUM_CHANNELS]) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    if (!ok) begin
+      bench.tally.report($sformatf("%s frame %0d (stim.txt:%0d) cycle %0d code_frame_o differs from the stimulus",
+                                   bench.directory, entry.frame_index, entry.line, cycle));
+    end
+    bench.tally.record(ok);
+  endfunction
+
+  function automatic int history_index(longint cycle);
+    return int'(cycle % longint'(HISTORY_DEPTH));
+  endfunction
+
+  // parity flags per channel, checked against TUSER when the frame leaves
+  function automatic void check_parity(sco_expected_frame entry);
+    logic [NUM_CHANNELS-1:0] expected;
+    logic [NUM_CHANNELS-1:0] seen;
+    if (entry == null || entry.lost || !entry.expected.valid || !tready) begin
+      return;
+    end
+    expected = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (entry.expected.user[NUM_LANES + lane]) begin
+        expected[entry.lanemap[lane % NUM_CHANNELS]] = 1'b1;
+      end
+    end
+    seen = parity_history[history_index(entry.drive_cycle + longint'(PARITY_LATENCY))];
+    if (seen !== expected) begin
+      bench.tally.fail($sformatf("%s frame %0d (stim.txt:%0d) cycle %0d parity_chan_o expected %h seen %h",
+                                 bench.directory, entry.frame_index, entry.line,
+                                 entry.drive_cycle + longint'(PARITY_LATENCY), expected, seen));
+    end
+  endfunction
+
+  // inputs change at the falling edge and outputs are sampled a quarter period later
+  initial begin
+    string directory;
+    string capture_path;
+    int watchdog;
+    beat_t seen;
+    sco_expected_frame entry;
+    longint drive_time;
+
+    if (!$value$plusargs("vectors=%s", directory)) begin
+      $fatal(1, "missing +vectors=DIR");
+    end
+    if (!$value$plusargs("capture=%s", capture_path)) begin
+      capture_path = "";
+    end
+    if (!$value$plusargs("watchdog=%d", watchdog)) begin
+      watchdog = 100000;
+    end
+    bench = new(directory, 1'b1, 0);
+    if (!bench.open(capture_path)) begin
+      $fatal(1, "cannot open the vectors in %s", directory);
+    end
+    stuck_threshold = '0;
+    overrange_clear = 1'b0;
+
+    forever begin
+      drive_time = $time;
+      bench.plan();
+      rst_n = bench.rst_n;
+      adc_valid = bench.frame.valid;
+      adc_code = bench.frame.code;
+      adc_ovr = bench.frame.overrange;
+      token = bench.frame.token;
+      pending = bench.pending;
+      tready = bench.ready;
+      spare_lock = bench.lock;
+      spare_clear = bench.clear;
+      bench.spare.drive(bench.port_enable(), tbl_req, verify_start);
+      if (bench.reset_start) begin
+        code_due.delete();
+      end
+      if (bench.entry != null) begin
+        code_due.push_back(bench.entry);
+      end
+      foreach (bench.flips[index]) begin
+        flip_table = bench.flips[index].table_index;
+        flip_address = PAIR_W'(bench.flips[index].entry >> 1);
+        flip_bit = RAM_BIT_W'((bench.flips[index].entry & 1) * ENTRY_W + bench.flips[index].bit_index);
+        ->flip_event;
+        #1;
+      end
+
+      #(longint'(SAMPLE_DELAY) - ($time - drive_time));
+      parity_history[history_index(bench.cycle)] = parity_chan;
+      seen.valid = tvalid;
+      seen.user = tuser;
+      seen.data = tdata;
+      entry = bench.stream.sample(bench.cycle, seen, tready, 1'b1, overrun, bench.reset_start);
+      if (!bench.reset_start) begin
+        check_parity(entry);
+      end
+      check_code_frame(bench.cycle);
+      bench.spare.sample(bench.cycle, tbl_ready, tbl_rsp, tbl_refused, spare_status, spare_lock,
+                         bench.reset_start);
+
+      if (bench.finished()) begin
+        break;
+      end
+      if (bench.stalled(watchdog)) begin
+        $display("FAIL %s watchdog expired after %0d cycles without progress", directory,
+                 watchdog);
+        bench.tally.record(1'b0);
+        break;
+      end
+      @(negedge clk);
+    end
+
+    if (!bench.summary()) begin
+      $fatal(1, "tb_datapath failed");
+    end
+    $finish;
+  end
+
+endmodule

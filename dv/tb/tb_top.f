@@ -1,0 +1,3 @@
+-f rtl/sco_top.f
+dv/tb/sco_tb_pkg.sv
+dv/tb/tb_top.sv
