@@ -197,10 +197,11 @@ lanes ever read the same table. The lane's delta is:
 * 0, with the lane's parity error flag set, when the entry's parity is wrong.
 * the entry's delta otherwise.
 
-The fine sample is ``fine = (code − 2^(N−1)) · 16 + delta``. The parity error
-flags of a valid frame go to TUSER, and ``parity_chan_o[c]`` is high for one
-cycle, aligned with the frame at the lutpool output, when any lane of
-channel *c* in that frame has a parity error.
+The fine sample is ``fine = (code − 2^(N−1)) · 16 + delta``, also for a frame
+that is not valid. Parity errors are flagged for valid frames only. They go
+to TUSER, and ``parity_chan_o[c]`` is high for one cycle, aligned with the
+frame at the lutpool output, when any lane of channel *c* in that frame has a
+parity error.
 
 Spare set
 ~~~~~~~~~
@@ -212,30 +213,41 @@ high, which is every cycle except during a verify pass.
 
 * A write carries a pair address *p* and two entries. Entry 2p takes
   ``data[0]`` and entry 2p + 1 takes ``data[1]``, in every copy of the spare
-  set at once. A write while the spare is locked is refused. It changes
-  nothing and ``tbl_refused_o`` is high for one cycle.
+  set at once. A write taken while ``spare_lock_i`` is high is refused. It
+  changes nothing, and ``tbl_refused_o`` is high in the next cycle.
 * A read carries a copy and a pair address. ``tbl_rsp_o`` returns the two
   entries exactly two cycles after the request is taken.
 
 The spare carries a writer tag. It is ``WRITER_NONE`` after reset, after
 ``spare_clear_i`` and whenever a token changes the spare set. An accepted
 write sets it to the writer's tag when it was ``WRITER_NONE`` or already that
-writer's, and to ``WRITER_MIXED`` otherwise. ``spare_lock_i`` locks the spare
-against every writer. The calibration logic holds it from the decision that
-commits a table swap until that swap is confirmed or rolled back.
+writer's, and to ``WRITER_MIXED`` otherwise. A write accepted in the same
+cycle as a clear or a change of the spare set lands in the table, and the tag
+ends as ``WRITER_NONE``. ``spare_lock_i`` locks the spare against every
+writer, and ``spare_status_o.locked`` follows it in the same cycle. The
+calibration logic holds the lock from the decision that commits a table swap
+until that swap is confirmed or rolled back.
+
+A token that moves the spare set changes the target of the port while the
+token frame passes the table read stage. Requests in the 32 cycles after such
+a token have no defined target, and the calibration logic never issues them,
+because the spare is locked from the decision before the token.
 
 ``verify_start_i`` starts a verify pass when ``tbl_ready_o`` is high. A pass
-with tag ``WRITER_NONE`` or ``WRITER_MIXED`` ends at once with
-``VERIFY_WRITER``. Otherwise the pass reads every entry of every copy and
-reports, in this priority, ``VERIFY_PARITY`` when any entry has a parity
-error, ``VERIFY_MISMATCH`` when the copies differ anywhere,
-``VERIFY_MONOTONE`` when ``delta[e] − delta[e−1] < −16`` for any entry *e* of
-copy 0, and ``VERIFY_PASS`` otherwise. A pass takes at most 2^(N−1) + 8
-cycles. At its end ``spare_status_o.done`` is high for one cycle with the
-result, and ``verified`` is set when the result is ``VERIFY_PASS``. Any
-accepted write, ``spare_clear_i`` or change of the spare set clears
-``verified``. A ``spare_clear_i`` during a pass makes the pass end with
-``VERIFY_WRITER``.
+with tag ``WRITER_NONE`` or ``WRITER_MIXED`` reports ``VERIFY_WRITER`` in the
+next cycle. Otherwise the pass reads every entry of every copy and reports,
+in this priority, ``VERIFY_PARITY`` when any entry has a parity error,
+``VERIFY_MISMATCH`` when the copies differ anywhere, ``VERIFY_MONOTONE`` when
+``delta[e] − delta[e−1] < −16`` for any entry *e* of copy 0, and
+``VERIFY_PASS`` otherwise. A full pass ends exactly 2^(N−1) + 3 cycles after
+it starts, and ``tbl_ready_o`` is low in between. At its end
+``spare_status_o.done`` is high for one cycle with the result, and from the
+next cycle ``verified`` is set when the result is ``VERIFY_PASS`` and clear
+otherwise. Any accepted write, ``spare_clear_i`` or change of the spare set
+clears ``verified``. A clear, a change of the spare set or a second writer
+during a pass does not shorten it, and the pass then ends with
+``VERIFY_WRITER``. After reset ``result`` reads ``VERIFY_PASS`` with
+``verified`` and ``done`` low.
 
 A set becomes valid only when the calibration logic commits it, and the token
 that maps a channel to a set also carries that set's valid bit. A channel's
@@ -295,11 +307,13 @@ neighbors::
 τ_m is the skew of the channel of sample *m* in the generation of the frame
 that holds *m*. The first pass is held in 18 bits and never overflows. The
 second pass takes the derivative of the once-corrected stream, which removes
-the images that the skewed neighbors put into the derivative. A single pass
-leaves a spur near −56 dBFS at 1.8 GHz with skews alternating between +4 and
-−4 ps, and two passes bring it to about −70 dBFS with exact skews. The residual
-of two passes is the second-order term τ²ω²/2, which the gain loop partly
-absorbs.
+the images that the skewed neighbors put into the derivative. With skews
+alternating between +4 and −4 ps on half of the channels and exact skew
+coefficients, a single pass leaves an interleaving spur near −56 dBFS for a
+tone at 1.8 GHz, and two passes about −70 dBFS. The residual of two passes is
+the second-order term τ²ω²/2, a gain error that grows with frequency. The gain
+loop absorbs it at the frequency it adapts on, and with fixed coefficients it
+limits the spurs that some skew patterns reach near 1.8 GHz.
 
 Each pass needs the seven samples after *m*, so lanes 25 to 31 wait for the
 next frame and each pass costs one frame of look-ahead. When a token passes,
@@ -315,7 +329,7 @@ TVALID is the frame valid bit. Lane *l* of a valid frame is placed in
 TDATA[16l + 15 : 16l], its over-range flag in TUSER[l] and its parity error
 flag in TUSER[32 + l]. TDATA and TUSER are zero while TVALID is low. There is
 no backpressure. A cycle with TVALID high and TREADY low is an overrun, the
-frame is lost, and ``overrun_o`` is high for one cycle.
+frame is lost, and ``overrun_o`` is high in that same cycle.
 
 Reset
 -----
@@ -328,8 +342,8 @@ reset is asserted, TVALID is low, input frames are ignored, the active
 generation returns to its reset value (identity map and coefficients, every
 set invalid, spare set M, bypass off), the spare state clears and every
 counter clears. Table contents are kept but never trusted, because every set
-is invalid. A reset in mid-traffic drops the frames in the pipeline, and
-TVALID falls in the cycle after ``rst_ni`` falls at the latest.
+is invalid. The internal reset asserts as soon as ``rst_ni`` falls, so a reset
+in mid-traffic drops the frames in the pipeline and TVALID falls at once.
 
 Internal interface of sco_datapath
 ----------------------------------
