@@ -181,17 +181,23 @@ package sco_pkg;
   // statistics snapshot
   localparam int unsigned STAT_W = 48;
 
-  typedef enum logic [2:0] {
-    STAT_SUM      = 3'd0,
-    STAT_SQUARE   = 3'd1,
-    STAT_DIFF     = 3'd2,
-    STAT_LAG1     = 3'd3,
-    STAT_LAG2     = 3'd4,
-    STAT_DIFF2    = 3'd5,
-    STAT_OVERRANGE = 3'd6
+  typedef enum logic [3:0] {
+    STAT_SUM       = 4'd0,
+    STAT_SQUARE    = 4'd1,
+    STAT_DIFF      = 4'd2,
+    STAT_LAG1      = 4'd3,
+    STAT_LAG2      = 4'd4,
+    STAT_DIFF2     = 4'd5,
+    STAT_OVERRANGE = 4'd6,
+    STAT_FLAGS     = 4'd7
   } stat_e;
 
-  localparam int unsigned NUM_STATS = 7;
+  localparam int unsigned NUM_STATS = 8;
+
+  // stat flags, full snapshot only
+  localparam int unsigned FLAG_VAR_MEAN = 0;
+  localparam int unsigned FLAG_VAR_POWER = 1;
+  localparam int unsigned FLAG_SATURATED = 2;
 
   typedef enum logic {
     SNAP_FULL = 1'b0,
@@ -220,6 +226,9 @@ package sco_pkg;
     LOG_WINDOW_PARITY      = 6'h06,
     LOG_WINDOW_GAP         = 6'h07,
     LOG_WINDOW_BYPASS      = 6'h08,
+    LOG_WINDOW_TOKEN       = 6'h09,
+    LOG_WINDOW_EXCLUSION   = 6'h0a,
+    LOG_WINDOW_SPREAD      = 6'h0b,
     LOG_RUN_FEW_CODES      = 6'h10,
     LOG_RUN_RAIL           = 6'h11,
     LOG_RUN_EXCLUSION      = 6'h12,
@@ -228,6 +237,7 @@ package sco_pkg;
     LOG_EXCLUDE_STUCK      = 6'h18,
     LOG_EXCLUDE_DEAD       = 6'h19,
     LOG_KIND_HOLD          = 6'h1a,
+    LOG_KIND_BOUND         = 6'h1b,
     LOG_ROLLBACK_METRIC    = 6'h20,
     LOG_ROLLBACK_TIMEOUT   = 6'h21,
     LOG_ROLLBACK_CANCEL    = 6'h22,
@@ -241,6 +251,18 @@ package sco_pkg;
   } log_code_e;
 
   localparam int unsigned WINDOW_INDEX_W = 16;
+  localparam int unsigned LOG_DEPTH = 32;
+
+  // calibration period and commit rules
+  localparam int unsigned STATS_TAP_LATENCY = DATAPATH_LATENCY - EGRESS_LATENCY;
+  localparam int unsigned TRANSIT_FRAMES = STATS_TAP_LATENCY - 1;
+  localparam int unsigned SETTLE_FRAMES = 2;
+  localparam int unsigned SOLVE_FRAMES = 4096;
+  localparam int unsigned CHUNK_CYCLES = 512;
+  localparam int unsigned CHECK_TIMEOUT = 4;
+  localparam int unsigned HALVINGS_MAX = 4;
+  localparam int unsigned FREEZE_BOUND = 3;
+  localparam int unsigned TAPER_BLOCKS = 128;
 
   typedef struct packed {
     log_code_e                 code;

@@ -1,0 +1,608 @@
+Calibration
+===========
+
+Calibration measures the corrected stream over windows, solves for the
+residual errors of every channel and changes coefficients and tables only at
+decision points. A decision point closes every calibration period. It falls on
+a frame fixed by the configuration, by frame validity, by window verdicts and
+by APB writes, and never by the run time of the solver, so a model that sees
+the same frames and writes issues the same tokens on the same frames. Every
+commit is checked over the following valid window and is rolled back when the
+residual spread got worse.
+
+The statistics and the solver are specified in :doc:`estimators`, window
+verdicts, exclusion, faults and freeze in :doc:`health`, and the registers in
+:doc:`interface`.
+
+Calibration period
+------------------
+
+A period is a sequence of frames counted at the statistics tap (the skew
+output, which a frame presented at the converter port in cycle *c* reaches in
+cycle *c* + 28). A decision point is the last cycle of a period, and the next
+period starts in the following cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Phase
+     - Frames
+     - Use
+   * - transit
+     - 27
+     - frames presented before the decision point, still in the pipeline.
+       Not accumulated
+   * - settle
+     - 2
+     - settle 0 is the first valid frame at the statistics tap after the
+       transit phase, settle 1 is the frame after it. Not accumulated
+   * - accumulation
+     - 2^W
+     - accumulated by the statistics. Frames 0 to 2^(W−1) − 1 are the first
+       half, and the rest are the second half
+   * - solve slot
+     - S = 4096
+     - the solver, the health unit and the coefficient unit work on the
+       snapshots. Its last cycle is the decision point
+
+Settle 0 waits for a valid frame, so a period does not advance while no
+traffic arrives. Every later phase counts cycles whether or not their frames
+are valid, and a frame that is not valid makes the window invalid (see
+:doc:`health`). When a decision point issues a token, the token frame is the
+first frame of the next period that reaches the statistics tap after the
+transit phase, so the settle frames and the window are processed with the new
+generation in every stage. The two settle frames hold the reach of the skew
+passes and of the adjacent-difference sums into older frames.
+
+After reset the first period starts in the first cycle after reset with no
+transit phase, and its settle 0 is the first valid frame to reach the
+statistics tap. Without gaps at settle 0 a period lasts 2^W + S + 29 cycles,
+which is 69,661 cycles at W = 16. Fifteen periods take 1,044,915 cycles, which
+is within the 16 · 2^16 = 1,048,576 cycles of the convergence target counted
+from the first valid frame.
+
+``WINDOW_LOG2`` is read at each decision point and at reset, and it sets W for
+the period that follows. The window index of a period is the number of
+windows that have ended since reset, modulo 2^16, where a window ends with
+the last frame of its accumulation phase. It tags fault log entries and
+snapshots.
+
+Snapshots
+~~~~~~~~~
+
+The statistics copy their running sums into the half snapshot after the last
+frame of the first half, and into the full snapshot after the last frame of
+the accumulation phase, each in one cycle. Both snapshots then stay unchanged
+until the same point of the next period. The solver, the health unit and the
+coefficient unit read both snapshots during the solve slot.
+
+Work in the solve slot
+~~~~~~~~~~~~~~~~~~~~~~
+
+The window verdict, the proposal and the metric are all ready before the
+decision point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Work
+     - Unit
+     - Budget
+   * - window verdict, exclusion of a dead channel
+     - ``sco_health``
+     - complete within 1024 cycles of the solve slot start
+   * - window program (proposal)
+     - ``sco_solver``
+     - starts when the running table program chunk ends, at most 512 cycles
+       after the solve slot start, and completes within S − 512 cycles of
+       the solve slot start
+   * - metric
+     - ``sco_coef``
+     - complete within 1024 cycles of the solve slot start
+   * - limits
+     - ``sco_coef``
+     - complete within the last 512 cycles of the solve slot
+
+An assertion checks each budget. A window program that has not completed at
+the decision point raises the arithmetic fault and its proposal is dropped.
+The window program runs while adaptation runs, on every window. Its result is
+used only when the window is valid.
+
+Decision points
+---------------
+
+A decision point does at most one of these things, and issues at most one
+token:
+
+* commit the proposal of the window that ended in this period,
+* commit a verified table swap,
+* roll back the commit under check,
+* retire one or more tables,
+* nothing.
+
+The choice follows the first row of this table whose condition holds. A
+cancellation and a retire share one token (row 2), which is the only case in
+which one token carries two changes. State changes listed as "then" happen at
+the same decision point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 50
+
+   * - Row
+     - Condition
+     - Action
+   * - 1
+     - a check is pending and freeze is asserted
+     - roll back, log ``LOG_ROLLBACK_CANCEL``, then retire every channel
+       whose retire is requested
+   * - 2
+     - a check is pending and, since its commit, a retire was requested or
+       the exclusion mask changed
+     - roll back, log ``LOG_ROLLBACK_CANCEL``, then retire every channel
+       whose retire is requested
+   * - 3
+     - a retire is requested
+     - retire every channel whose retire is requested
+   * - 4
+     - a check is pending, this window is valid and its metric is worse than
+       the baseline (see `Residual-spread metric`_)
+     - roll back, log ``LOG_ROLLBACK_METRIC``
+   * - 5
+     - a check is pending, this window is valid and its metric is not worse
+     - confirm the commit, then continue with rows 7 to 9
+   * - 6
+     - a check is pending and this window is invalid
+     - age the check. At ``CHECK_TIMEOUT`` roll back and log
+       ``LOG_ROLLBACK_TIMEOUT``, otherwise nothing
+   * - 7
+     - freeze is asserted, or adaptation does not run, or this window is
+       invalid
+     - nothing
+   * - 8
+     - a table is eligible and verified, and the last commit was a
+       coefficient commit or this window has no proposal
+     - commit the table swap
+   * - 9
+     - this window has a proposal
+     - commit the proposal
+   * - 10
+     - otherwise
+     - nothing
+
+A window has a proposal when at least one kind enabled in ``KIND_EN`` is not
+held and its limited update (see `Limits`_) changes at least one channel. The
+last commit is a coefficient commit after reset, so a table may take the
+first decision point. Coefficient updates and table swaps never share a
+decision point, and neither can starve the other.
+
+A retire is requested for a channel when one of its lanes had a parity error
+on a valid frame (``parity_chan_o``) since the previous decision point. A
+retire clears the valid bit of the channel's set in the next generation, so
+its lanes use delta 0, and queues a refresh of its table (see `Table loop`_).
+A retire under freeze is allowed, because it only removes a table that is
+known to be damaged. Each retired channel logs ``LOG_TABLE_RETIRE``.
+
+Commit and check
+----------------
+
+The coefficient unit holds three banks of offset, gain and skew for every
+channel: shadow, active and last-good. It also holds the active and last-good
+table maps. At reset all three banks hold identity coefficients and both
+table maps hold the reset table map.
+
+A commit copies the limited proposal (or a verified table swap) into the
+pending generation and issues the token. The bank that was active stays in
+last-good. The check state records the kind of commit (coefficients or
+table, and for a table its channel), the baseline metric and an age of zero.
+While the check is pending nothing else commits.
+
+The check window is the first valid window after the commit. All of it runs
+on the new generation, because the token frame comes before settle 0 of the
+next period. Its decision point compares its metric with the baseline
+(rows 4 and 5). The same window also yields the next proposal, which may
+commit at that decision point after the confirmation.
+
+Confirmation copies the active bank and the active table map into last-good
+and unlocks the spare. Rollback issues a token whose generation holds the
+last-good bank and the last-good table map and unlocks the spare. A rolled
+back table set becomes the spare again, with its contents unchanged, and the
+token clears its writer tag and verified bit as for any change of the spare.
+The proposal of the window whose decision point rolls back is dropped.
+
+A rollback for a worse metric increments the consecutive rollback count, and
+a confirmation clears it. The count reaching ``FAULT_ROLLBACKS`` raises the
+rollback fault. Rollbacks for time-out or cancellation leave the count
+unchanged.
+
+Limits
+------
+
+A proposal carries, for each kind, a residual vector with one value per
+channel in an extended unit of the coefficient, 2^−F of it (see
+:doc:`estimators`). Excluded channels have residual 0. The coefficient unit
+turns each kind's residual into an update separately, with the step size
+shift *u* of that kind (see `Step size`_):
+
+1. The mean over the included channels, ⌊Σr\ :sub:`c` / M\ :sub:`I`⌋ with
+   M\ :sub:`I` the number of included channels, is subtracted from the
+   residual of every included channel.
+2. For *h* = 0, 1, …, ``HALVINGS_MAX``, with *k* = F + *u* + *h*:
+
+   a. every included channel takes Δ\ :sub:`c` = ``rnd``\ (r\ :sub:`c`,
+      *k*), and every excluded channel takes Δ\ :sub:`c` = 0,
+   b. the residue −ΣΔ\ :sub:`c` is added to Δ of the lowest-numbered
+      included channel, so that the update sums to exactly zero,
+   c. the update fits when every included channel has \|Δ\ :sub:`c`\| no
+      greater than the step limit and its new value within the bound.
+
+3. The first *h* at which the update fits gives the committed update.
+   When no *h* fits, the kind keeps its active values, logs
+   ``LOG_KIND_BOUND`` with the kind in the channel field (0 offset, 1 gain,
+   2 skew) and counts a bound hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 22 24 26
+
+   * - Kind
+     - F
+     - Step limit
+     - Bound on the new value
+     - Center
+   * - offset
+     - 20 − N
+     - ``OFFSET_STEP``
+     - \|offset\| ≤ ``OFFSET_LIMIT``
+     - 0
+   * - gain
+     - 20
+     - ``GAIN_STEP``
+     - \|gain − 131072\| ≤ ``GAIN_LIMIT``
+     - 131072 (1.0)
+   * - skew
+     - 4
+     - ``SKEW_STEP``
+     - \|skew\| ≤ ``SKEW_LIMIT``
+     - 0
+
+Because every update of every kind sums to zero over all channels, the skews
+of the M channels always sum to exactly zero, the gains always average
+exactly 1.0, and the offsets keep their mean of zero, starting from reset.
+The common offset, gain and delay of the converter are signal properties that
+the block never changes. Excluded channels keep their values and stay in
+these sums. A kind that fits its limits after a bound hit clears its bound
+hit count, and the count reaching ``FAULT_BOUNDS`` raises the bound fault.
+An assertion checks after every token that every active value is within its
+bound and that the skews sum to zero.
+
+Step size
+~~~~~~~~~
+
+Each kind has an acquisition count *n*, the number of confirmed solver
+commits that updated that kind. The step size shift of the kind is
+*u* = min(⌊log\ :sub:`2`\ (*n* + 1)⌋, ``MU_SHIFT_MAX``), so the first commit
+takes the whole residual and later commits average over roughly *n* windows
+until the step reaches 2^−``MU_SHIFT_MAX``. The counts return to zero at reset
+and whenever adaptation starts to run (``ADAPT_EN`` set, freeze ended or
+bypass cleared).
+
+The schedule exists because a single window does not average broadband
+traffic well. On Gaussian traffic of 512 LSB RMS from 108 MHz to 1794 MHz at
+W = 16, the tapered slot means carry 1.6 LSB RMS of random error. Committed at
+full step every window, these give interleaving spurs near −61 dBFS. At a
+step of 1/16 the steady error is 0.29 LSB RMS and the spurs are near
+−76 dBFS.
+
+Residual-spread metric
+----------------------
+
+The metric is computed by the coefficient unit from the full snapshot, with
+its own sequential arithmetic and independent of the solver. Let P1 be the
+set of slots *s* for which slots *s* − 1 and *s* are both included (pair *s*
+joins slot *s* − 1 to slot *s*, and slot −1 is slot M − 1), *n* its size,
+e\ :sub:`s` the ``STAT_DIFF`` sum of slot *s* and T = Σ e\ :sub:`s` over P1:
+
+.. code-block:: text
+
+   dev = Σ_{s ∈ P1} | n · e_s − T |
+   metric = floor(dev · 2^16 / (n · T))           (0 when T = 0)
+
+The metric is the mean absolute relative deviation of the adjacent-difference
+energies in units of 2^−16. The check fails when
+
+.. code-block:: text
+
+   metric_check > metric_base + (metric_base >> METRIC_MARGIN) + METRIC_FLOOR
+
+The margin absorbs the change of signal between two windows, and the floor
+the statistical spread of the metric. On Gaussian traffic at W = 16 the
+metric of a calibrated converter is about 235 with a standard deviation of
+63, and 0.3 ps RMS of skew error raises it to about 570. On a pure tone a
+calibrated converter gives a metric below 10, and the same skew error about
+600. The metric measures mainly skew and gain errors. It hardly sees offset
+errors, which the gating, the bounds and the step limits protect instead.
+
+Table loop
+----------
+
+The table loop refreshes one channel's correction table at a time through the
+spare set. A histogram run counts the raw codes of the channel (see
+:doc:`estimators`). At its end the health unit judges the run, and a valid run
+is handed to the solver's table program, which writes the new table into the
+spare set, all copies at once, with writer tag ``WRITER_SOLVER``, and starts a
+verify pass.
+
+Runs are armed at decision points. A run is armed when adaptation runs, table
+updates are enabled in ``KIND_EN``, the histogram RAMs are free and an
+included channel can be chosen. The channel is the lowest-numbered channel
+with a queued refresh, or else the next included channel after the channel of
+the previous run, in round-robin order. The RAMs are free from reset, after a
+run that ended invalid or was abandoned, and from the eligibility decision
+point of the previous valid run on.
+
+The table program starts when the run has ended valid and the spare is free,
+which means not locked and not holding a verified table that waits for its
+commit. Let *d*\ :sub:`0` be the run's end or the decision point that freed
+the spare, whichever is later. The table becomes eligible at the E-th
+decision point after *d*\ :sub:`0`, with
+
+.. code-block:: text
+
+   E = 1 + ceil((2^(N+6) + 2^(N−1) + 8) / (2^W + 29))
+
+2^(N+6) cycles bound the table program, 2^(N−1) + 8 bound the verify pass,
+and 2^W + 29 is the least solver time that a period leaves to the table
+program after the window program and one chunk. An assertion checks that
+program and verify pass have finished at the eligibility decision point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - E
+     - W = 10
+     - W = 12
+     - W = 16
+     - W = 18
+   * - N = 10
+     - 64
+     - 18
+     - 3
+     - 2
+   * - N = 12
+     - 252
+     - 66
+     - 6
+     - 3
+   * - N = 14
+     - 1005
+     - 258
+     - 18
+     - 6
+
+From the eligibility decision point on, a verified table waits in the spare
+until row 8 commits it. A waiting table is dropped, and the spare is cleared,
+when its channel is excluded, when ownership changes or when freeze is
+asserted. A verify pass that does not pass raises the verify fault.
+
+A table commit swaps the channel's set with the spare and sets the valid bit
+of the channel's new set. The old set becomes the spare and holds the
+channel's previous table, so the coefficient unit locks the spare
+(``spare_lock_i``) from the token of the swap until the swap is confirmed or
+rolled back. A locked spare refuses writes from the table program and from
+the APB alike, so the table program of the next run waits. The writer tag,
+the clearing of the spare and the verify pass follow :doc:`datapath`. The
+coefficient unit clears the spare (``spare_clear_i``) when ownership changes,
+when the table program is aborted and when a waiting table is dropped, and a
+set written by two writers is never verified.
+
+A channel's refresh is queued when its table is retired, and the queue entry
+is cleared when a table for that channel is confirmed.
+
+Ownership and software
+----------------------
+
+Adaptation runs while ``ADAPT_EN`` is set, no bypass bit is set and freeze is
+not asserted. While it runs, the solver owns the shadow bank, the spare set
+and the histogram RAMs. Otherwise software owns them (see :doc:`interface`).
+A change of ownership aborts the window program and the table program,
+abandons the histogram run and clears the spare. A check that is pending
+stays pending.
+
+A software change (a lane map apply, a bypass change, a software commit of
+the shadow bank or of the spare) issues its token in a cycle that the
+register file chooses (see :doc:`interface`). It never moves a decision
+point. The window whose period contains the cycle in which the token frame
+reaches the statistics tap, from settle 0 to the decision point, is invalid.
+
+A software commit of the shadow bank uses the shadow bank as the proposal:
+the residual of each kind is the shadow value minus the active value, in
+coefficient units (F = 0, *u* = 0), passed through the same limits for every
+included channel. A software commit of the spare requires a verified spare
+and swaps it like a table commit. Either commit is then checked. Its baseline
+is the metric of the window of the most recent decision point, when that
+window was valid and no token has issued since its accumulation phase ended.
+Without such a window the commit is confirmed when its token issues.
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Constant
+     - Value
+     - Meaning
+   * - G
+     - 2
+     - settle frames
+   * - S
+     - 4096
+     - solve slot frames
+   * - transit
+     - 27
+     - frames between a decision point and its token frame at the statistics
+       tap
+   * - ``CHECK_TIMEOUT``
+     - 4
+     - decision points with invalid windows after which a pending check rolls
+       back
+   * - ``HALVINGS_MAX``
+     - 4
+     - halvings of an update before a bound hit
+   * - ``CHUNK``
+     - 512
+     - longest table program chunk, in cycles
+
+Configuration
+-------------
+
+These values are programmed through the calibration configuration registers.
+A value written while adaptation runs is used from the next decision point.
+Offsets and offset-like limits are in 1/16 code LSB, gains in 2^−17, skews in
+Ts/65536 and variances in (1/16 LSB)^2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Name
+     - Width
+     - Reset
+     - Meaning
+   * - ``ADAPT_EN``
+     - 1
+     - 0
+     - adaptation enable (``CTRL``)
+   * - ``BYPASS_LUT`` ``BYPASS_OGAIN`` ``BYPASS_SKEW``
+     - 1 each
+     - 0
+     - bypass bits of the next software token (``CTRL``)
+   * - ``KIND_EN``
+     - 4
+     - 0xF
+     - kinds the solver may update: bit 0 offset, 1 gain, 2 skew, 3 table
+   * - ``WINDOW_LOG2``
+     - 5
+     - 16
+     - W, the accumulation phase is 2^W frames, legal 10 to 18
+   * - ``MU_SHIFT_MAX``
+     - 3
+     - 4
+     - largest step size shift, see `Step size`_
+   * - ``OFFSET_LIMIT``
+     - 16
+     - 512
+     - bound on \|offset\|
+   * - ``OFFSET_STEP``
+     - 16
+     - 256
+     - bound on the offset step of one commit
+   * - ``GAIN_LIMIT``
+     - 16
+     - 8192
+     - bound on \|gain − 1.0\|
+   * - ``GAIN_STEP``
+     - 16
+     - 4096
+     - bound on the gain step of one commit
+   * - ``SKEW_LIMIT``
+     - 15
+     - 8192
+     - bound on \|skew\|
+   * - ``SKEW_STEP``
+     - 15
+     - 4096
+     - bound on the skew step of one commit
+   * - ``PLAUS_OFFSET``
+     - 16
+     - 256
+     - plausibility limit of an offset residual
+   * - ``PLAUS_GAIN``
+     - 16
+     - 8192
+     - plausibility limit of a relative slot power deviation, 2^−16
+   * - ``PLAUS_SKEW``
+     - 16
+     - 6554
+     - plausibility limit of a skew gap
+   * - ``HALF_K``
+     - 8
+     - 48
+     - half-window agreement limit, in noise variances
+   * - ``VAR_K``
+     - 8
+     - 8
+     - block variation limit, in noise variances
+   * - ``NOISE_CAP``
+     - 16
+     - 1024
+     - upper limit of the noise variance λ
+   * - ``OOB_RATIO``
+     - 10
+     - 256
+     - out-of-band ratio k, 2^−8
+   * - ``CLIP_SHIFT``
+     - 5
+     - 12
+     - a window is invalid with more than (M\ :sub:`I` · P · 2^W) >>
+       ``CLIP_SHIFT`` over-range samples in its included slots
+   * - ``SILENT_LIMIT``
+     - 16
+     - 4096
+     - mean slot variance below which the input is silent or DC
+   * - ``STUCK_THRESHOLD``
+     - 16
+     - 1024
+     - run length of one code that marks a lane stuck, 0 disables
+   * - ``DEAD_SHIFT``
+     - 4
+     - 6
+     - a slot is a dead candidate below 2^−``DEAD_SHIFT`` of the largest slot
+       variance
+   * - ``METRIC_MARGIN``
+     - 4
+     - 3
+     - check margin, a shift of the baseline metric
+   * - ``METRIC_FLOOR``
+     - 16
+     - 256
+     - check noise floor, 2^−16
+   * - ``FAULT_ROLLBACKS``
+     - 4
+     - 4
+     - consecutive metric rollbacks that raise a fault, legal 1 to 15
+   * - ``FAULT_BOUNDS``
+     - 4
+     - 4
+     - consecutive bound hits of one kind that raise a fault, legal 1 to 15
+   * - ``RUN_LOG2``
+     - 5
+     - N + 8
+     - histogram run and capture length, 2^``RUN_LOG2`` samples per channel,
+       legal N + 4 to 22
+   * - ``EXC_MIN``
+     - 16
+     - 64
+     - excitation threshold of the smoothed histogram, counts
+   * - ``ENS_MIN``
+     - 16
+     - 8
+     - excitation threshold of the ensemble histogram, counts
+   * - ``SMOOTH_SHIFT``
+     - 3
+     - 2
+     - pole of the amplitude smoothing, 2^−``SMOOTH_SHIFT``, legal 1 to 7
+   * - ``DISTINCT_MIN``
+     - 15
+     - 2^(N−1)
+     - distinct codes a run must hit
+   * - ``RAIL_SHIFT``
+     - 5
+     - 6
+     - a run is invalid with more than 2^(``RUN_LOG2`` − ``RAIL_SHIFT``) rail
+       counts

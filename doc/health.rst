@@ -1,0 +1,328 @@
+Health
+======
+
+The health unit judges every window and every histogram run, keeps the
+channel exclusion mask, raises faults, owns freeze and writes the fault log.
+It reads the full snapshot with its own sequential arithmetic, so it keeps
+working while the solver is stopped. Slot means m\ :sub:`s`, variances
+v\ :sub:`s` and the sets I, P1 and P3 are those of :doc:`estimators`,
+computed from the full snapshot.
+
+Window verdict
+--------------
+
+The verdict of a window is ready within 1024 cycles of the start of its solve
+slot. A window is valid when none of the reasons below holds. An invalid
+window never commits, and it does not serve as the check window of a pending
+commit. The reasons are taken in this order, and the first that holds is the
+window's reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 24 71
+
+   * - Order
+     - Reason (log code)
+     - Condition
+   * - 1
+     - gap (``LOG_WINDOW_GAP``)
+     - a frame from settle 1 to the second frame after the accumulation
+       phase is not valid at the statistics tap
+   * - 2
+     - token (``LOG_WINDOW_TOKEN``)
+     - a software token frame reached the statistics tap between settle 0
+       and the decision point
+   * - 3
+     - bypass (``LOG_WINDOW_BYPASS``)
+     - a bypass bit is set in the generation of the window
+   * - 4
+     - parity (``LOG_WINDOW_PARITY``)
+     - a frame from settle 0 to the second frame after the accumulation
+       phase has a parity error flag in any lane
+   * - 5
+     - exclusion (``LOG_WINDOW_EXCLUSION``)
+     - the exclusion mask changed between settle 0 and the verdict
+   * - 6
+     - saturation (``LOG_WINDOW_SATURATION``)
+     - a sum of an included slot saturated during the window (bit 2 of
+       ``STAT_FLAGS``)
+   * - 7
+     - clipping (``LOG_WINDOW_CLIP``)
+     - Σ\ :sub:`s ∈ I` ``STAT_OVERRANGE``\ :sub:`s` >
+       (M\ :sub:`I` · P · 2^W) >> ``CLIP_SHIFT``
+   * - 8
+     - silent (``LOG_WINDOW_SILENT``)
+     - Σ\ :sub:`s ∈ I` v\ :sub:`s` < Λ and Σ\ :sub:`s ∈ I` m\ :sub:`s`\ ² < Λ,
+       with Λ = M\ :sub:`I` · ``SILENT_LIMIT`` · 2^(40 − 2N)
+   * - 9
+     - DC (``LOG_WINDOW_DC``)
+     - Σ\ :sub:`s ∈ I` v\ :sub:`s` < Λ and Σ\ :sub:`s ∈ I` m\ :sub:`s`\ ² ≥ Λ
+   * - 10
+     - out of band (``LOG_WINDOW_OUT_OF_BAND``)
+     - 256 · \|P1\| · Σ\ :sub:`s ∈ P3` ``STAT_DIFF2``\ :sub:`s` >
+       ``OOB_RATIO`` · \|P3\| · Σ\ :sub:`s ∈ P1` ``STAT_DIFF``\ :sub:`s`
+   * - 11
+     - spread (``LOG_WINDOW_SPREAD``)
+     - a dead candidate exists and the other slots disagree (see
+       `Dead channels`_)
+   * - 12
+     - exclusion (``LOG_WINDOW_EXCLUSION``)
+     - this verdict excludes a dead channel
+
+For a single tone of angular frequency ω per sample the ratio of the
+second-difference energy to the adjacent-difference energy is
+4 sin²(ω/2), which is 1 at fs/6, so the reset ``OOB_RATIO`` of 256 marks any
+window with more energy above fs/6 than a single tone there. ``SILENT_LIMIT``
+is a variance in (1/16 LSB)², and Λ is the same limit in 2^−16 output LSB²
+summed over the included slots.
+
+Dead channels
+~~~~~~~~~~~~~
+
+A dead sub-ADC still produces codes, but its slot has far less power than
+the others. The test runs only when reasons 1 to 10 do not hold:
+
+.. code-block:: text
+
+   v_max = max_{s ∈ I} v_s
+   D     = { s ∈ I : v_s · 2^DEAD_SHIFT < v_max }      dead candidates
+   R     = I \ D
+
+When D is empty the window is valid. Otherwise the other slots agree when,
+for every *s* in R,
+
+.. code-block:: text
+
+   (v_max − v_s) · 2^16 ≤ PLAUS_GAIN · v_max
+   | |R| · m_s − Σ_{j ∈ R} m_j | ≤ |R| · PLAUS_OFFSET · 2^(20 − N)
+
+If they agree, the channel of every slot in D is excluded, each logs
+``LOG_EXCLUDE_DEAD`` with its channel, and the window is invalid with reason
+12. If they do not, the mask is left unchanged and the window is invalid with
+reason 11.
+
+The agreement test keeps a legal tone from excluding a healthy channel. A
+−1 dBFS tone at 400 MHz + 20 Hz reaches every sub-ADC near its Nyquist
+frequency, and the slot whose samples fall on the zero crossings has 38.5 dB
+less power than the largest. The phase drifts, so nine periods later (W = 16)
+the next slot takes its place, and a second exclusion would freeze a healthy
+converter. The other fifteen slots' powers differ by a factor of 29, far
+outside ``PLAUS_GAIN``, so these windows are invalid for spread instead.
+
+Stuck channels
+~~~~~~~~~~~~~~
+
+The ingress run-length counters (``stuck_o``, :doc:`datapath`) are looked at
+in every cycle. Channel *c* is stuck when every lane of *c* in the active
+lane map is stuck and at least one lane of another included channel is not.
+A stuck channel is excluded in that cycle and logs ``LOG_EXCLUDE_STUCK``. When
+every channel is stuck together (silent input) nothing is excluded, and the
+window is judged silent or DC.
+
+Exclusion
+~~~~~~~~~
+
+The exclusion mask holds one bit per channel. A bit is set only by the two
+tests above and is cleared only by software (``EXCLUDE``, W1C). Every change
+of the mask invalidates the window in progress, cancels a pending check at
+the next decision point (see :doc:`calibration`), abandons a histogram run
+on that channel and drops a waiting table of that channel. A channel joins or
+leaves the included set at settle 0 of the next window.
+
+An excluded channel keeps its coefficients and its table. Every sum that
+touches one of its samples is left out of every estimate, test and metric.
+For an excluded slot *x*:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 24 42
+
+   * - Sums left out
+     - Slots
+     - Used by
+   * - all seven sums of the slot
+     - *x*
+     - means, variances, offset and gain references, silent, DC, clipping,
+       dead test, block variation
+   * - ``STAT_DIFF``, ``STAT_LAG1`` (set P1)
+     - *x*, *x* + 1
+     - skew gaps, metric, λ, out-of-band test
+   * - ``STAT_LAG2`` (set P2)
+     - *x*, *x* + 2
+     - λ
+   * - ``STAT_DIFF2`` (set P3)
+     - *x*, *x* + 1, *x* + 2
+     - out-of-band test, double-gap reference
+
+The noise λ is one value for all slots, estimated from lags averaged over the
+slots that remain, so no slot next to an excluded one falls back to a
+different noise term. The skew ring is closed across the excluded slot by the
+double gap of :doc:`estimators`. A second excluded channel raises the
+exclusion fault.
+
+Histogram runs
+--------------
+
+A run that has counted all its samples is judged at its end. It is invalid
+when the first of these holds, and it is then logged and produces no table:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Log code
+     - Condition
+   * - ``LOG_RUN_FEW_CODES``
+     - distinct codes < ``DISTINCT_MIN``
+   * - ``LOG_RUN_RAIL``
+     - rail low + rail high > 2^(``RUN_LOG2`` − ``RAIL_SHIFT``)
+
+A run that stops early is abandoned and logged with the first that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Log code
+     - Cause
+   * - ``LOG_RUN_GAP``
+     - a frame of an accumulation phase was not valid while the run counted
+   * - ``LOG_RUN_EXCLUSION``
+     - the run's channel was excluded
+   * - ``LOG_RUN_ABANDONED``
+     - freeze, a lane map token or a change of ownership
+
+The over-range total is recorded but not judged, since over-range codes sit
+at the rails and the rail test covers them.
+
+Faults
+------
+
+A fault sets its bit in ``FAULT`` (see :doc:`interface`), logs its code and
+asserts freeze. Every fault is an event. It is raised once when its condition
+arises, and clearing the fault does not raise it again while the condition
+that caused it stays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 14 14 44 23
+
+   * - Bit
+     - Fault
+     - Source
+     - Condition
+     - Log code, channel field
+   * - 0
+     - rollbacks
+     - ``sco_coef``
+     - the consecutive metric rollbacks reach ``FAULT_ROLLBACKS``
+     - ``LOG_FAULT_ROLLBACKS``, 0
+   * - 1
+     - bound
+     - ``sco_coef``
+     - the consecutive bound hits of a kind reach ``FAULT_BOUNDS``
+     - ``LOG_FAULT_BOUND``, kind
+   * - 2
+     - arithmetic
+     - ``sco_solver``
+     - an arithmetic exception, or a window program still running at the
+       decision point
+     - ``LOG_FAULT_ARITHMETIC``, 0
+   * - 3
+     - verify
+     - ``sco_lutpool``
+     - a verify pass of a solver table ends with a result other than
+       ``VERIFY_PASS``
+     - ``LOG_FAULT_VERIFY``, channel of the run
+   * - 4
+     - exclusion
+     - ``sco_health``
+     - an exclusion leaves two or more channels excluded
+     - ``LOG_FAULT_EXCLUSION``, channel just excluded
+   * - 5
+     - overrun
+     - ``sco_egress``
+     - TVALID high with TREADY low
+     - ``LOG_FAULT_OVERRUN``, 0
+
+The first two are the divergence faults: an estimator whose commits keep
+making the spread worse, or one that keeps asking for more than the limits
+allow. A verify pass started by software reports its result in
+``SPARE_STATUS`` and is not a fault.
+
+Freeze
+------
+
+Freeze is asserted while any ``FAULT`` bit is set. A fault condition that
+occurs at its source in cycle *t* asserts freeze in cycle *t* + 3 at the
+latest, for every fault, which the formal proof states as its bound. Under
+freeze:
+
+* nothing commits. A pending check rolls back at the next decision point,
+  and retires still take place,
+* adaptation does not run, so the window program and the table program
+  stop, the histogram run of the table loop is abandoned, the spare is
+  cleared and a waiting table is dropped,
+* the statistics, the health unit and the metric keep running, and windows
+  are judged and logged as usual,
+* the datapath keeps its latency and its active generation.
+
+Freeze ends in the cycle after software has cleared the last ``FAULT`` bit.
+Adaptation then runs again if ``ADAPT_EN`` is set and no bypass bit is set,
+and the acquisition counts of the step size start from zero.
+
+Fault log
+---------
+
+The fault log is a FIFO of 32 entries of ``log_entry_t``: the 6-bit log code,
+the channel field (``chan_t``) and the 16-bit window index at the time of the
+event, which is the number of windows ended since reset (see
+:doc:`calibration`).
+The log takes at most one entry per cycle. Events that occur together are
+written in the order of this table, in consecutive cycles. When the log is
+full an entry is dropped and the overflow flag is set until software clears
+it. Reset empties the log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 30 34
+
+   * - Event
+     - Codes
+     - Entries
+   * - invalid window
+     - ``LOG_WINDOW_*``
+     - one when the window's reason differs from the previous window's
+       verdict, a valid window counting as a verdict. Channel field: the
+       lowest channel with a parity error for parity, the channel of the
+       lowest dead candidate for spread, 0 otherwise
+   * - exclusion
+     - ``LOG_EXCLUDE_STUCK``, ``LOG_EXCLUDE_DEAD``
+     - one per excluded channel
+   * - kind held
+     - ``LOG_KIND_HOLD``
+     - one per kind that goes from not held to held. Channel field: 0
+       offset, 1 gain, 2 skew
+   * - bound hit
+     - ``LOG_KIND_BOUND``
+     - one per kind and decision point. Channel field: the kind
+   * - rollback
+     - ``LOG_ROLLBACK_METRIC``, ``LOG_ROLLBACK_TIMEOUT``,
+       ``LOG_ROLLBACK_CANCEL``
+     - one per rollback. Channel field: the channel of a table swap, 0 for
+       coefficients
+   * - retire
+     - ``LOG_TABLE_RETIRE``
+     - one per retired channel
+   * - histogram run
+     - ``LOG_RUN_*``
+     - one per invalid or abandoned run, with the run's channel
+   * - fault
+     - ``LOG_FAULT_*``
+     - one per fault, as in `Faults`_
+
+Window entries are logged on a change of reason, so a condition that lasts
+writes one entry and cannot flood the log. ``INVALID_COUNT`` counts every
+invalid window.
+
+The interrupt sources and their enables are given in :doc:`interface`.
