@@ -1,0 +1,107 @@
+`include "sco_assert.svh"
+
+module sco_skew
+  import sco_pkg::*;
+  import sco_skew_pkg::*;
+(
+    input  logic          clk_i,
+    // assertions sample the reset synchronously in their disable condition
+    // verilator lint_off SYNCASYNCNET
+    input  logic          rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  sample_frame_t frame_i,
+    // offset and gain of the bank belong to sco_ogain
+    // verilator lint_off UNUSEDSIGNAL
+    input  coef_bank_t    coef_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          bypass_i,
+    output sample_frame_t frame_o
+);
+
+  skew_t [NUM_CHANNELS-1:0] pending_skew;
+  sample_t sample[NUM_LANES];
+
+  frame_ctl_t first_ctl;
+  logic signed [PASS_W-1:0] first_data[NUM_LANES];
+  sample_t first_base[NUM_LANES];
+
+  frame_ctl_t second_ctl;
+  sample_t second_data[NUM_LANES];
+  sample_t second_base_unused[NUM_LANES];
+
+  // pending skew, zero under bypass
+  always_comb begin
+    for (int unsigned chan = 0; chan < NUM_CHANNELS; chan++) begin
+      pending_skew[chan] = bypass_i ? skew_t'(0) : coef_i[chan].skew;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      sample[lane] = frame_i.sample[lane];
+    end
+  end
+
+  // first pass on the input samples
+  sco_skew_pass #(
+      .DATA_RANGE(FIRST_RANGE),
+      .OUT_W     (PASS_W)
+  ) u_first (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .ctl_i (frame_i.ctl),
+      .data_i(sample),
+      .base_i(sample),
+      .skew_i(pending_skew),
+      .ctl_o (first_ctl),
+      .data_o(first_data),
+      .base_o(first_base)
+  );
+
+  // second pass on the once-corrected stream
+  sco_skew_pass #(
+      .DATA_RANGE(SECOND_RANGE),
+      .OUT_W     (SAMPLE_W)
+  ) u_second (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .ctl_i (first_ctl),
+      .data_i(first_data),
+      .base_i(first_base),
+      .skew_i(pending_skew),
+      .ctl_o (second_ctl),
+      .data_o(second_data),
+      .base_o(second_base_unused)
+  );
+
+  always_comb begin
+    frame_o.ctl = second_ctl;
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      frame_o.sample[lane] = second_data[lane];
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  property ctl_passed_p;
+    frame_ctl_t ctl;
+    (frame_i.ctl.valid,
+    ctl = frame_i.ctl
+    ) |-> ##SKEW_LATENCY frame_o.ctl == ctl;
+  endproperty
+`endif
+
+  if (signed_width(SECOND_RANGE) != PASS_W) begin : g_pass_width_check
+    $error("the first pass result must fit the pass width exactly");
+  end
+
+  `SCO_ASSERT(valid_latency, frame_i.ctl.valid |-> ##SKEW_LATENCY frame_o.ctl.valid)
+  `SCO_ASSERT(invalid_latency, !frame_i.ctl.valid |-> ##SKEW_LATENCY !frame_o.ctl.valid)
+  `SCO_ASSERT(token_latency, frame_i.ctl.token |-> ##SKEW_LATENCY frame_o.ctl.token)
+  `SCO_ASSERT(no_token_latency, !frame_i.ctl.token |-> ##SKEW_LATENCY !frame_o.ctl.token)
+  `SCO_ASSERT(ctl_passed, ctl_passed_p)
+  `SCO_ASSERT_KNOWN(valid_known, frame_o.ctl.valid)
+  `SCO_ASSERT(sample_known, frame_o.ctl.valid |-> !$isunknown(frame_o.sample))
+  `SCO_COVER(bypass_token, frame_i.ctl.token && bypass_i)
+
+endmodule

@@ -1,0 +1,273 @@
+`include "sco_assert.svh"
+
+module sco_skew_pass
+  import sco_pkg::*;
+  import sco_taps_pkg::*;
+  import sco_skew_pkg::*;
+#(
+    parameter range_t DATA_RANGE = FIRST_RANGE,
+    parameter int unsigned OUT_W = PASS_W,
+    localparam int unsigned DATA_W = signed_width(DATA_RANGE)
+) (
+    input  logic                           clk_i,
+    // assertions sample the reset synchronously in their disable condition
+    // verilator lint_off SYNCASYNCNET
+    input  logic                           rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  frame_ctl_t                     ctl_i,
+    input  logic signed [      DATA_W-1:0] data_i[NUM_LANES],
+    input  sample_t                        base_i[NUM_LANES],
+    input  skew_t       [NUM_CHANNELS-1:0] skew_i,
+    output frame_ctl_t                     ctl_o,
+    output logic signed [       OUT_W-1:0] data_o[NUM_LANES],
+    output sample_t                        base_o[NUM_LANES]
+);
+
+  // stages
+  localparam int unsigned STAGE_AHEAD = 0;
+  localparam int unsigned STAGE_WINDOW = 1;
+  localparam int unsigned STAGE_TREE = 2;
+  localparam int unsigned STAGE_CORR = 5;
+  localparam int unsigned STAGE_RESULT = 6;
+  localparam int unsigned RESULT_STAGES = PASS_LATENCY - STAGE_RESULT;
+
+  // widths
+  localparam int unsigned DIFF_W = signed_width(diff_range(DATA_RANGE));
+  localparam int unsigned SUM_W = signed_width(sum_range(DATA_RANGE));
+  localparam int unsigned DERIV_W = signed_width(deriv_range(DATA_RANGE));
+  localparam int unsigned LOW_W = DERIV_W / 2;
+  localparam int unsigned LOW_PRODUCT_W = signed_width(
+      multiply_range(SKEW_RANGE, '{lo: 0, hi: (longint'(1) <<< LOW_W) - 1})
+  );
+  localparam int unsigned HIGH_PRODUCT_W = signed_width(
+      multiply_range(SKEW_RANGE, shift_range(deriv_range(DATA_RANGE), LOW_W))
+  );
+  localparam int unsigned PRODUCT_W = signed_width(product_range(DATA_RANGE));
+  localparam int unsigned CORR_W = signed_width(corr_range(DATA_RANGE));
+  localparam int unsigned RESULT_W = signed_width(result_range(DATA_RANGE));
+  localparam int unsigned DIFFERENCE_W = (OUT_W > RESULT_W) ? OUT_W : RESULT_W;
+
+  typedef logic signed [DATA_W-1:0] data_t;
+
+  // constants
+  localparam int unsigned TREE_ROWS = NUM_TERMS + 1;
+  localparam int unsigned TREE_LEVELS = tree_levels(TREE_ROWS);
+  localparam logic [SUM_W-1:0] TREE_CONSTANT = SUM_W'(tree_constant(DIFF_W));
+  localparam logic signed [PRODUCT_W-1:0] PRODUCT_HALF = PRODUCT_W'(1) <<< (CORR_SHIFT - 1);
+  localparam logic signed [DIFFERENCE_W-1:0] OUT_MAX = DIFFERENCE_W'((longint'(1) <<< (OUT_W - 1)) - 1);
+  localparam logic signed [DIFFERENCE_W-1:0] OUT_MIN = DIFFERENCE_W'(-(longint'(1) <<< (OUT_W - 1)));
+
+  // control
+  logic [PASS_LATENCY-1:0] valid_q;
+  logic [PASS_LATENCY-1:0] token_q;
+  logic tail_valid_q;
+  skew_t [NUM_CHANNELS-1:0] active_skew_q;
+
+  // side band and base samples
+  frame_ctl_t ctl_q[PASS_LATENCY];
+  sample_t base_q[PASS_LATENCY][NUM_LANES];
+
+  // window
+  data_t ahead_q[NUM_LANES];
+  data_t current_q[NUM_LANES];
+  data_t tail_q[TAPS];
+  data_t window[NUM_LANES + 2 * TAPS];
+
+  // lanes
+  logic [SUM_W-1:0] tree_sum_d[NUM_LANES];
+  logic [SUM_W-1:0] tree_sum_q[NUM_LANES];
+  logic [SUM_W-1:0] tree_carry_d[NUM_LANES];
+  logic [SUM_W-1:0] tree_carry_q[NUM_LANES];
+  logic signed [DERIV_W-1:0] deriv_d[NUM_LANES];
+  logic signed [DERIV_W-1:0] deriv_q[NUM_LANES];
+  skew_t lane_skew_d[NUM_LANES];
+  skew_t lane_skew_q[NUM_LANES];
+  logic signed [LOW_PRODUCT_W-1:0] low_product_d[NUM_LANES];
+  logic signed [LOW_PRODUCT_W-1:0] low_product_q[NUM_LANES];
+  logic signed [HIGH_PRODUCT_W-1:0] high_product_d[NUM_LANES];
+  logic signed [HIGH_PRODUCT_W-1:0] high_product_q[NUM_LANES];
+  logic signed [CORR_W-1:0] corr_d[NUM_LANES];
+  logic signed [CORR_W-1:0] corr_q[NUM_LANES];
+  logic signed [OUT_W-1:0] result_d[NUM_LANES];
+  logic signed [OUT_W-1:0] result_q[RESULT_STAGES][NUM_LANES];
+
+  // control registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      token_q <= '0;
+      tail_valid_q <= 1'b0;
+      active_skew_q <= '0;
+    end else begin
+      valid_q <= {valid_q[PASS_LATENCY-2:0], ctl_i.valid};
+      token_q <= {token_q[PASS_LATENCY-2:0], ctl_i.token};
+      tail_valid_q <= valid_q[STAGE_WINDOW];
+      if (token_q[STAGE_WINDOW]) begin
+        active_skew_q <= skew_i;
+      end
+    end
+  end
+
+  // side band and base delay
+  always_ff @(posedge clk_i) begin
+    ctl_q[0]  <= ctl_i;
+    base_q[0] <= base_i;
+    for (int unsigned stage = 1; stage < PASS_LATENCY; stage++) begin
+      ctl_q[stage]  <= ctl_q[stage-1];
+      base_q[stage] <= base_q[stage-1];
+    end
+  end
+
+  // valid and token come from the reset copies
+  always_comb begin
+    ctl_o = ctl_q[PASS_LATENCY-1];
+    ctl_o.valid = valid_q[PASS_LATENCY-1];
+    ctl_o.token = token_q[PASS_LATENCY-1];
+  end
+
+  assign base_o = base_q[PASS_LATENCY-1];
+
+  // window registers
+  always_ff @(posedge clk_i) begin
+    ahead_q   <= data_i;
+    current_q <= ahead_q;
+    for (int unsigned tap = 0; tap < TAPS; tap++) begin
+      tail_q[tap] <= current_q[NUM_LANES-TAPS+tap];
+    end
+  end
+
+  // Samples of a frame that is not valid read as zero. The gate uses the
+  // reset valid bits because the data registers are not reset.
+  always_comb begin
+    for (int unsigned tap = 0; tap < TAPS; tap++) begin
+      window[tap] = tail_valid_q ? tail_q[tap] : data_t'(0);
+      window[TAPS+NUM_LANES+tap] = valid_q[STAGE_AHEAD] ? ahead_q[tap] : data_t'(0);
+    end
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      window[TAPS+lane] = valid_q[STAGE_WINDOW] ? current_q[lane] : data_t'(0);
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    logic signed [DIFF_W-1:0] diff[TAPS];
+    logic [SUM_W-1:0] total;
+    logic signed [PRODUCT_W-1:0] product;
+    logic signed [DIFFERENCE_W-1:0] difference;
+
+    // tap differences
+    for (genvar tap = 0; tap < TAPS; tap++) begin : g_diff
+      assign diff[tap] = DIFF_W'(window[TAPS+lane+tap+1]) - DIFF_W'(window[TAPS+lane-tap-1]);
+    end
+
+    // csd partial products, sign bits inverted, reduced by a carry-save tree
+    for (genvar level = 0; level <= TREE_LEVELS; level++) begin : g_level
+      localparam int unsigned COUNT = tree_rows(TREE_ROWS, level);
+      logic [SUM_W-1:0] rows[COUNT];
+
+      if (level == 0) begin : g_terms
+        for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
+          for (genvar position = 0; position < TAP_DIGITS; position++) begin : g_digit
+            localparam int unsigned ROW = term_index(tap, position);
+
+            if (PLUS_DIGITS[tap*TAP_DIGITS+position]) begin : g_add
+              assign rows[ROW] = SUM_W'({~diff[tap][DIFF_W-1], diff[tap][DIFF_W-2:0]}) << position;
+            end else if (MINUS_DIGITS[tap*TAP_DIGITS+position]) begin : g_subtract
+              assign rows[ROW] = SUM_W'({diff[tap][DIFF_W-1], ~diff[tap][DIFF_W-2:0]}) << position;
+            end
+          end
+        end
+        assign rows[NUM_TERMS] = TREE_CONSTANT;
+      end else begin : g_compress
+        localparam int unsigned ABOVE = tree_rows(TREE_ROWS, level - 1);
+        localparam int unsigned GROUPS = ABOVE / 3;
+
+        // full adders
+        for (genvar group = 0; group < GROUPS; group++) begin : g_csa
+          logic [SUM_W-1:0] a;
+          logic [SUM_W-1:0] b;
+          logic [SUM_W-1:0] c;
+          assign a = g_level[level-1].rows[3*group];
+          assign b = g_level[level-1].rows[3*group+1];
+          assign c = g_level[level-1].rows[3*group+2];
+          assign rows[2*group] = a ^ b ^ c;
+          assign rows[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
+        end
+
+        // rows left over
+        for (genvar row = 3 * GROUPS; row < ABOVE; row++) begin : g_keep
+          assign rows[row-GROUPS] = g_level[level-1].rows[row];
+        end
+      end
+    end
+
+    assign tree_sum_d[lane] = g_level[TREE_LEVELS].rows[0];
+    assign tree_carry_d[lane] = g_level[TREE_LEVELS].rows[1];
+
+    // derivative and its skew
+    assign total = tree_sum_q[lane] + tree_carry_q[lane];
+    assign deriv_d[lane] = $signed(DERIV_W'(total >> DERIV_SHIFT));
+    assign lane_skew_d[lane] = active_skew_q[ctl_q[STAGE_TREE].chan[lane]];
+
+    // multiply, first half
+    assign low_product_d[lane] = lane_skew_q[lane] * $signed({1'b0, deriv_q[lane][LOW_W-1:0]});
+    assign high_product_d[lane] = lane_skew_q[lane] * $signed(deriv_q[lane][DERIV_W-1:LOW_W]);
+
+    // multiply, second half
+    assign product = (PRODUCT_W'(high_product_q[lane]) <<< LOW_W)
+        + PRODUCT_W'(low_product_q[lane]) + PRODUCT_HALF;
+    assign corr_d[lane] = CORR_W'(product >>> CORR_SHIFT);
+
+    // correct
+    assign difference = DIFFERENCE_W'(base_q[STAGE_CORR][lane]) - DIFFERENCE_W'(corr_q[lane]);
+
+    if (OUT_W < RESULT_W) begin : g_saturate
+      always_comb begin
+        if (difference > OUT_MAX) begin
+          result_d[lane] = OUT_W'(OUT_MAX);
+        end else if (difference < OUT_MIN) begin
+          result_d[lane] = OUT_W'(OUT_MIN);
+        end else begin
+          result_d[lane] = OUT_W'(difference);
+        end
+      end
+
+      `SCO_COVER(saturate_high, valid_q[STAGE_CORR] && difference > OUT_MAX)
+      `SCO_COVER(saturate_low, valid_q[STAGE_CORR] && difference < OUT_MIN)
+    end else begin : g_extend
+      assign result_d[lane] = difference;
+    end
+  end
+
+  // lane pipeline
+  always_ff @(posedge clk_i) begin
+    tree_sum_q <= tree_sum_d;
+    tree_carry_q <= tree_carry_d;
+    deriv_q <= deriv_d;
+    lane_skew_q <= lane_skew_d;
+    low_product_q <= low_product_d;
+    high_product_q <= high_product_d;
+    corr_q <= corr_d;
+    result_q[0] <= result_d;
+    for (int unsigned stage = 1; stage < RESULT_STAGES; stage++) begin
+      result_q[stage] <= result_q[stage-1];
+    end
+  end
+
+  assign data_o = result_q[RESULT_STAGES-1];
+
+  // assertions
+  if (NUM_LANES < TAPS) begin : g_lanes_check
+    $error("a frame must hold at least as many lanes as the differentiator has taps");
+  end
+
+  `SCO_ASSERT(valid_latency, ctl_i.valid |-> ##PASS_LATENCY ctl_o.valid)
+  `SCO_ASSERT(invalid_latency, !ctl_i.valid |-> ##PASS_LATENCY !ctl_o.valid)
+  `SCO_ASSERT(token_latency, ctl_i.token |-> ##PASS_LATENCY ctl_o.token)
+  `SCO_ASSERT(no_token_latency, !ctl_i.token |-> ##PASS_LATENCY !ctl_o.token)
+  `SCO_ASSERT(skew_stable, (token_q[STAGE_AHEAD] || token_q[STAGE_WINDOW]) |-> $stable(skew_i))
+  `SCO_ASSERT_KNOWN(valid_known, ctl_o.valid)
+  `SCO_ASSERT_KNOWN(token_known, ctl_o.token)
+  `SCO_COVER(token_valid, ctl_o.token && ctl_o.valid)
+  `SCO_COVER(token_gap, ctl_o.token && !ctl_o.valid)
+
+endmodule
