@@ -205,12 +205,13 @@ next period. Its decision point compares its metric with the baseline
 (rows 4 and 5). The same window also yields the next proposal, which may
 commit at that decision point after the confirmation.
 
-Confirmation copies the active bank and the active table map into last-good
-and unlocks the spare. Rollback issues a token whose generation holds the
-last-good bank and the last-good table map and unlocks the spare. A rolled
-back table set becomes the spare again, with its contents unchanged, and the
-token clears its writer tag and verified bit as for any change of the spare.
-The proposal of the window whose decision point rolls back is dropped.
+Confirmation copies the active bank and the active table map into last-good.
+Rollback issues a token whose generation holds the last-good bank and the
+last-good table map. A rolled back table set becomes the spare again, with
+its contents unchanged, and the token clears its writer tag and verified bit
+as for any change of the spare. The spare lock of a table swap ends as
+described in `Table loop`_. The proposal of the window whose decision point
+rolls back is dropped.
 
 A rollback for a worse metric increments the consecutive rollback count, and
 a confirmation clears it. The count reaching ``FAULT_ROLLBACKS`` raises the
@@ -345,9 +346,9 @@ point of the previous valid run on.
 
 The table program starts when the run has ended valid and the spare is free,
 which means not locked and not holding a verified table that waits for its
-commit. Let *d*\ :sub:`0` be the run's end or the decision point that freed
-the spare, whichever is later. The table becomes eligible at the E-th
-decision point after *d*\ :sub:`0`, with
+commit. Let *d*\ :sub:`0` be the cycle in which the run ended or the cycle in
+which the spare became free, whichever is later. The table becomes eligible
+at the E-th decision point after *d*\ :sub:`0`, with
 
 .. code-block:: text
 
@@ -390,14 +391,19 @@ asserted. A verify pass that does not pass raises the verify fault.
 
 A table commit swaps the channel's set with the spare and sets the valid bit
 of the channel's new set. The old set becomes the spare and holds the
-channel's previous table, so the coefficient unit locks the spare
-(``spare_lock_i``) from the token of the swap until the swap is confirmed or
-rolled back. A locked spare refuses writes from the table program and from
-the APB alike, so the table program of the next run waits. The writer tag,
-the clearing of the spare and the verify pass follow :doc:`datapath`. The
-coefficient unit clears the spare (``spare_clear_i``) when ownership changes,
-when the table program is aborted and when a waiting table is dropped, and a
-set written by two writers is never verified.
+channel's previous table, so the coefficient unit asserts the spare lock
+(``spare_lock_i``) in the cycle in which it issues the token of the swap and
+holds it until the swap is confirmed. A rollback token moves the spare back,
+and the lock is then held for 32 more cycles, until that token has passed the
+table read stage. A swap that is confirmed when its token issues also holds
+the lock for those 32 cycles. No writer therefore meets the 32 cycles after a
+token that moves the spare set. A locked spare refuses writes from the table
+program and from the APB alike, and the table program waits while the spare
+is locked. The writer tag, the clearing of the spare and the verify pass
+follow :doc:`datapath`. The coefficient unit clears the spare
+(``spare_clear_i``) when ownership changes, when the table program is aborted
+and when a waiting table is dropped, and a set written by two writers is
+never verified.
 
 A channel's refresh is queued when its table is retired, and the queue entry
 is cleared when a table for that channel is confirmed.
@@ -422,10 +428,12 @@ A software commit of the shadow bank uses the shadow bank as the proposal:
 the residual of each kind is the shadow value minus the active value, in
 coefficient units (F = 0, *u* = 0), passed through the same limits for every
 included channel. A software commit of the spare requires a verified spare
-and swaps it like a table commit. Either commit is then checked. Its baseline
-is the metric of the window of the most recent decision point, when that
-window was valid and no token has issued since its accumulation phase ended.
-Without such a window the commit is confirmed when its token issues.
+and swaps it like a table commit, except that the spare is locked from the
+cycle in which the register file accepts the request. Either commit is then
+checked. Its baseline is the metric of the window of the most recent decision
+point, when that window was valid and no token has issued since its
+accumulation phase ended. Without such a window the commit is confirmed when
+its token issues.
 
 Constants
 ---------
@@ -461,10 +469,14 @@ Constants
 Configuration
 -------------
 
-These values are programmed through the calibration configuration registers.
-A value written while adaptation runs is used from the next decision point.
-Offsets and offset-like limits are in 1/16 code LSB, gains in 2^−17, skews in
-Ts/65536 and variances in (1/16 LSB)^2.
+These values are programmed through ``CTRL`` and the calibration
+configuration registers (see :doc:`interface`). A value written to a
+configuration register takes effect at the next decision point and holds for
+the period that follows, whether or not adaptation runs. ``STUCK_THRESHOLD``
+is the exception and acts from the cycle after its write. A histogram run or
+capture and its table program keep the values that were in effect when the
+run was armed or started. Offsets and offset-like limits are in 1/16 code
+LSB, gains in 2^−17, skews in Ts/65536 and variances in (1/16 LSB)^2.
 
 .. list-table::
    :header-rows: 1

@@ -224,14 +224,21 @@ write sets it to the writer's tag when it was ``WRITER_NONE`` or already that
 writer's, and to ``WRITER_MIXED`` otherwise. A write accepted in the same
 cycle as a clear or a change of the spare set lands in the table, and the tag
 ends as ``WRITER_NONE``. ``spare_lock_i`` locks the spare against every
-writer, and ``spare_status_o.locked`` follows it in the same cycle. The
-calibration logic holds the lock from the decision that commits a table swap
-until that swap is confirmed or rolled back.
+writer, and ``spare_status_o.locked`` follows it in the same cycle.
 
 A token that moves the spare set changes the target of the port while the
-token frame passes the table read stage. Requests in the 32 cycles after such
-a token have no defined target, and the calibration logic never issues them,
-because the spare is locked from the decision before the token.
+token frame passes the table read stage, so a request in the 32 cycles after
+such a token has no defined target. The coefficient unit asserts
+``spare_lock_i`` in the cycle in which it issues the token of a table swap,
+or earlier for a software commit of the spare, and holds it until the swap is
+confirmed. After a rollback token, which moves the spare back, it holds the
+lock for 32 more cycles, until that token has passed the table read stage. A
+swap that is confirmed in the cycle of its own token is held locked for the
+same 32 cycles. The lock therefore covers every span in which the spare set
+moves. A write in that span is refused like any other write to a locked
+spare, and neither the calibration logic nor the register file starts a read
+or a verify pass while the spare is locked. No request therefore meets a
+moving spare set.
 
 ``verify_start_i`` starts a verify pass when ``tbl_ready_o`` is high. A pass
 with tag ``WRITER_NONE`` or ``WRITER_MIXED`` reports ``VERIFY_WRITER`` in the

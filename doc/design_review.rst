@@ -1,0 +1,227 @@
+Design review
+=============
+
+Each row is a fault that was shown with a concrete case before design work,
+with its fix and the test or run that covers it. A test marked planned
+belongs to a unit or register that is not built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - On the (4,10) build at W = 16, a −1 dBFS tone at 100 MHz accumulates
+       about 2.2e14 in the signed lag-1 sum, which exceeds 2^47. The sum
+       saturates before the window ends, so every window is invalid and the
+       loop never commits. The default build at W = 18 fails in the same way.
+     - high
+     - Every product is shifted right with rounding, by an amount fixed per
+       (P, W), before it is accumulated. The shift is chosen so that no
+       in-band signal up to full scale saturates any of the seven sums in any
+       build or at any W.
+     - planned: stats_dr1, this case and a full-scale tone at the largest
+       P·2^W of every build with no saturated sum
+   * - DR-2
+     - After convergence, a tone at 801 MHz appears at 1 MHz in every
+       sub-ADC. A window spans only 163.84 cycles of that beat, so the slot
+       means keep a residue of about 27 output LSB that reads as 1.7 LSB
+       offsets. Once committed, these raise an 800 MHz spur to −61.6 dBFS,
+       and the residual-spread metric does not see it. Slot powers fail in
+       the same way near 400 MHz and 1.2 GHz, and at exactly 400 MHz the gain
+       and skew proposals are unbounded.
+     - high
+     - The slot sums are tapered over each half window, and each kind of
+       estimate must agree between the two half windows, vary across blocks
+       no more than noise allows and have plausible spreads across slots, or
+       it holds for that window. The target runs include every k·fs/(2M) and
+       the frequencies 1 MHz on either side, after convergence on a
+       multitone.
+     - planned: target_spur, with the exact and ±1 MHz alias frequencies,
+       checking that no spur exceeds −70 dBFS and that a held kind does not
+       commit; planned: stats_variation
+   * - DR-3
+     - A table swap of channel 3 waits for its check while windows are
+       invalid. Meanwhile the table program of channel 4, or an APB preload
+       under freeze, overwrites the spare, which still holds channel 3's old
+       set. A rollback then maps channel 3 onto a partly written set that
+       was never verified.
+     - high
+     - The spare is locked against every writer from the token of the swap
+       until the swap is confirmed, and after a rollback until its token has
+       passed the table read stage 32 cycles later.
+     - lutpool (locked spare refuses writes); planned: top_table_rollback,
+       which rolls back a swap while a finished run and an APB preload both
+       try to write the spare, and compares the table contents
+   * - DR-4
+     - Channel 7 is stuck at mid-code and is excluded. Its samples still
+       reach the second-difference sums of slots 7 to 9 and the lag sums of
+       slots 8 and 9, so the out-of-band ratio reads about 2.1 and every
+       window is invalid. Raising the threshold instead lets the noise
+       estimate of slot 8 drive the corrected adjacent energy negative.
+     - high
+     - Every sum that touches an excluded channel is left out of every
+       estimate, test and metric, and the noise is one value estimated from
+       the slots that remain. A corrected energy that is not positive makes
+       the skew kind hold for the window and is not a fault.
+     - planned: stuck_exclusion, a stuck channel under a tone with the
+       windows after the exclusion still valid
+   * - DR-5
+     - A soft error at a frequently hit code of channel 5's table makes
+       every window invalid while a coefficient commit waits for its check.
+       The check never completes, the table is never retired, and the block
+       never freezes.
+     - high
+     - A parity retire, a change of exclusion or a freeze cancels a pending
+       check and rolls it back in the same token. A check that sees only
+       invalid windows for a fixed number of decision points is rolled
+       back.
+     - dp_parity (datapath response to the error); planned: retire_parity,
+       a persistent parity error injected during a pending check
+   * - DR-6
+     - The histogram RAMs were cleared only when a table program finished.
+       After power-up, or after a run abandoned at a gap, the next run counts
+       on top of stale or foreign counts, and the resulting table passes
+       verify and commits.
+     - high
+     - Every run begins by clearing its RAMs. A run is abandoned on a gap,
+       freeze, map change, exclusion of its channel or change of ownership.
+     - planned: hist_run (unit testbench, random RAM content at start and a
+       run after an abandoned run); planned: top_hist_abandon, with the table
+       compared against the model
+   * - DR-7
+     - On the (4,10) build only two of a channel's eight lanes were counted.
+       After 2^18 samples per channel the histogram held 2^16 counts, and the
+       residual DNL came out near 0.13 LSB RMS, above the 0.1 LSB target.
+     - high
+     - The histogram unit has one RAM per lane of the selected channel (P in
+       all) plus the ensemble RAM, and the run length is counted in samples
+       per channel.
+     - planned: target_dnl on the (4,10) build
+   * - DR-8
+     - Software disables adaptation while the table program has written half
+       of the spare, preloads part of it and enables adaptation again. The
+       program resumes, and a table written by two writers passes verify and
+       commits. A solver write still in flight can also meet the first APB
+       write at the one-port macro.
+     - medium
+     - A change of ownership aborts the table program, abandons its run and
+       marks the spare unwritten. A set with more than one writer is never
+       verified or committed. Requests from both writers pass through one
+       port in order.
+     - lutpool (writer tag and mixed-writer verify); planned:
+       ownership_abort, an ownership change in the middle of a table program
+   * - DR-9
+     - The lane map takes two APB writes, and a token follows the first one.
+       Frames then run on an illegal map in which two lanes read one
+       one-port table in the same cycle.
+     - medium
+     - The map is written to shadow registers and takes effect through a
+       separate apply, which checks legality and is refused with PSLVERR
+       for an illegal map.
+     - dp_lanemap (map rotation under traffic); planned: top_lanemap_apply,
+       an illegal map refused and a legal one applied under traffic
+   * - DR-10
+     - Whether a finished table can commit at decision point d or d + 1
+       depends on the solver's data-dependent run time, so the commit frames
+       expected by the model drift away from those of the RTL.
+     - medium
+     - A table becomes eligible a fixed number of periods after its run,
+       which covers the worst-case program and verify pass. An assertion
+       checks that both have finished by then.
+     - planned: table_eligibility, bit-exact across several table swaps
+   * - DR-11
+     - A period is S + transit + G + 2^16 cycles. With S = 8192, sixteen
+       periods take longer than the 16 × 2^16 cycles of the convergence
+       target.
+     - medium
+     - S is at most 4096, so fifteen periods fit, and convergence is counted
+       in cycles from the first valid frame.
+     - planned: target_convergence
+   * - DR-12
+     - When a token passes, output samples on both sides of the frame
+       boundary read differentiator neighbors corrected by the other
+       generation, so a whole output frame is not corrected by one
+       generation.
+     - medium
+     - The generation rule and its proof are stated on the coefficients each
+       stage selects for a frame. The datapath specification and the model
+       define the boundary samples, which with two skew passes reach 14
+       samples on each side of the boundary.
+     - dp_skew_boundary, bit-exact across tokens with non-zero skew
+   * - DR-13
+     - One first-order skew pass takes its derivative from neighbors that are
+       themselves skewed. A 1.6 GHz tone with skews alternating between +4
+       and −4 ps on half of the channels then leaves an image near
+       −57 dBFS.
+     - high
+     - The skew unit runs a second pass on the once-corrected stream. The
+       pass adds nine cycles, and the latency of 29 cycles stays within the
+       required 32.
+     - dp_skew_spur
+   * - DR-14
+     - On broadband traffic the AR(2) prediction error is mostly signal. A
+       flat spectrum to 1.8 GHz has lags 0.875 and 0.555 and an AR(2) error
+       of 0.046 of its power without any noise. Each slot's own lags carry
+       its own sampling interval, so the per-slot AR(2) error of a wider gap
+       rises by more than its energy does. A gap widened by 0.02 Ts reads
+       2.2% narrow, and the skew estimate takes the wrong sign.
+     - high
+     - One noise variance serves every slot. It is the AR(2) prediction
+       error of the lags averaged over the included slots, floored at the
+       quantization noise q²/12 and capped at ``NOISE_CAP``.
+     - planned: case1_broadband
+   * - DR-15
+     - A −1 dBFS tone at 400 MHz + 20 Hz. The slot that samples near the
+       zero crossings has 38.5 dB less power than the largest and passes as
+       dead, so its healthy channel is excluded. Nine periods later at
+       W = 16 the next slot takes its place, and the second exclusion raises
+       the exclusion fault and freezes calibration.
+     - high
+     - Dead candidates are excluded only when the remaining slots agree in
+       power within ``PLAUS_GAIN`` and in mean within ``PLAUS_OFFSET``.
+       Otherwise the window is invalid (``LOG_WINDOW_SPREAD``) and the mask
+       is unchanged. Under this tone the other slots' powers differ by a
+       factor of 29.
+     - planned: case2_tone400
+   * - DR-16
+     - A −1 dBFS tone at 800.012256 MHz beats 1.004 times in each half
+       window. The two halves agree within 0.18 LSB on a false offset
+       pattern of 7.3 LSB, so the half-window check passes, and the
+       committed offsets give an 800 MHz spur near −49 dBFS.
+     - high
+     - The window sums carry a piecewise linear Hann taper over each half.
+       A block variation test holds a kind when slot means or powers move
+       from block to block by more than ``VAR_K`` times white noise, and
+       the half-window check compares the halves against the noise of a
+       half-window estimate (``HALF_K``). A −1 dBFS tone swept within ±3 MHz
+       of 400, 800, 1200 and 1600 MHz passes only updates that leave spurs
+       below −78 dBFS.
+     - planned: case3_alias
+   * - DR-17
+     - Gaussian traffic of 512 LSB RMS from 108 MHz to 1794 MHz at W = 16
+       leaves 1.6 LSB RMS of random error in the tapered slot means. With a
+       step of 1 this error is committed as offsets every window, and the
+       interleaving spurs sit near −61 dBFS.
+     - high
+     - Each kind steps by 2^−u with u = min(⌊log2(n + 1)⌋,
+       ``MU_SHIFT_MAX``), where n counts its confirmed solver commits and
+       restarts from zero when adaptation starts. At a step of 1/16 the
+       error settles at 0.29 LSB RMS and the spurs near −76 dBFS.
+     - planned: case4_gaussian
+   * - DR-18
+     - Channel 5 is stuck and excluded between channel 4 at +4 ps and
+       channel 6 at −4 ps. Forcing the remaining gaps to zero mean spreads
+       their +8 ps sum over the ring, and the healthy channels settle on a
+       ramp from −4 ps to +4 ps that the metric cannot see, because every
+       remaining gap is then equal.
+     - high
+     - The ring is closed across the excluded slot by the double interval
+       from its left to its right neighbor, measured from the lag-2 energy,
+       normalized by the other lag-2 energies and counted as two intervals
+       in the zero-mean step. The same case then converges to 0.02 ps RMS.
+     - planned: case6_stuck

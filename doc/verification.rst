@@ -1,0 +1,901 @@
+Verification
+============
+
+The block is verified against one transaction-level reference model. The
+model and the tests are written from these documents and the top-level ports,
+without reading the RTL. Expected values come from the model or from an
+independent calculation in the testbench, never from the design. Where the
+model and the RTL disagree, the specification decides which one is fixed.
+
+Environment
+-----------
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model is a NumPy package (``sco_model`` in ``dv/model``). It holds the
+bit-exact datapath, statistics, solver, commit, health and register rules, and
+a floating-point converter plant. The plant builds analytic multitones sampled
+at skewed instants and applies per-channel gain and offset, per-level
+reference errors, quantization, white noise and over-range. It can also hold
+a channel at one code, remove a channel's signal, and flip a table bit at a
+given cycle. Spurs are measured by FFT in NumPy. The model has its own tests
+(``make model-test``).
+
+Testbenches
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Testbench
+     - Status
+     - Device and checks
+   * - ``dv/tb/tb_top.sv``
+     - exists
+     - ``sco_top`` through its ports, with an APB driver. Compares every
+       output frame and every APB response with the vector files.
+   * - ``dv/tb/tb_datapath.sv``
+     - exists
+     - ``sco_datapath``, driving the generation token, the pending generation
+       and the spare port directly. Compares every output frame and spare
+       response.
+   * - ``dv/tb/lutpool``
+     - exists
+     - ``sco_lutpool`` alone, with a reference of its own for every table,
+       the spare state and the verify pass
+   * - ``dv/tb/hist``
+     - planned
+     - ``sco_hist`` alone, RAM contents and run records against a reference
+   * - ``dv/tb/solver``
+     - planned
+     - ``sco_solver`` alone, every program output bit-exact against the model
+   * - ``dv/tb/coef``
+     - planned
+     - ``sco_coef`` alone, limits, decisions, metric and tokens against the
+       model
+
+Every directed test runs under Verilator, which also measures coverage, and
+under the simulator, which runs in four states. Both start the design from a
+random state (Verilator's random reset, and the simulator's two-state random
+start for the device) on the test's fixed seed, so nothing may rely on an
+initial value. Assertions are on in every run. A testbench ends with the line
+``N passed, M failed``, and a test passes only with at least one check passed
+and none failed. A test that cannot build or run fails.
+
+Vector files
+~~~~~~~~~~~~
+
+The model turns a scenario file (``dv/tests/cases/NAME.toml``) into a vector
+folder for one build, which the testbench replays and checks cycle by cycle.
+The format of the folder is given in ``dv/README.rst``. The testbench also
+writes every output frame to a capture file, from which NumPy measures spurs.
+
+Running
+~~~~~~~
+
+``make test`` runs the model tests and then ``dv/run_tests.py``, which reads
+the list of tests in ``dv/tests/tests.toml`` and builds, generates and runs
+each on its builds and simulators. A test that is known to fail stays in the
+list with its reason, and the run reports it as a known issue. Every test
+runs on the default build (16, 12) unless its line names other builds. The
+tests marked "all builds" run on the six builds (16, 12), (8, 12), (4, 12),
+(16, 10), (16, 14) and (4, 10).
+
+Tests
+-----
+
+Unit tests
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Test
+     - Status
+     - Content
+   * - ``lutpool``
+     - exists
+     - random lane traffic with tokens at random spacing, spare writes and
+       reads at random, refused writes to a locked spare, writer tags and
+       mixed writers, verify passes with planted parity, mismatch and
+       monotonicity errors, parity flips in active tables. Checks that no
+       lane reads the spare, the read latency of two cycles, and the verify
+       time of at most 2^(N−1) + 8 cycles. All builds.
+
+Datapath tests
+~~~~~~~~~~~~~~
+
+Each runs on ``tb_datapath.sv`` from its scenario file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Status
+     - Content
+   * - ``dp_random_coef``
+     - exists
+     - random offsets, gains and skews on several tokens, with gaps, tokens
+       on gap frames, saturation and tokens exactly 30 cycles apart, on the
+       builds (16, 12), (4, 10) and (16, 14)
+   * - ``dp_skew_boundary``
+     - exists
+     - tokens that change non-zero skews, with the samples near the token
+       boundary that read neighbors of the other generation
+   * - ``dp_tables``
+     - exists
+     - spare writes in pairs, readback of every copy, every verify result,
+       swap, lock, swap back, retirement and set valid bits, on the builds
+       (16, 12) and (4, 10)
+   * - ``dp_parity``
+     - exists
+     - flips of delta and parity bits in committed tables in mid-stream, a
+       double flip that keeps parity, and flips under bypass, in an invalid
+       set and in the spare, with the zeroed delta, the TUSER flag and the
+       channel flag
+   * - ``dp_bypass``
+     - exists
+     - every bypass bit alone and together, on tokens with and without gap
+       frames, over a committed table with a parity error, with the latency
+       unchanged
+   * - ``dp_lanemap``
+     - exists
+     - lane map rotations in mid-traffic, with coefficients and tables
+       following their channel, on the builds (16, 12) and (8, 12)
+   * - ``dp_skew_spur``
+     - exists
+     - skews alternating between +4 and −4 ps on half of the channels, gains
+       of ±2% and offsets of ±8 LSB, corrected with exact coefficients. Tones
+       from 100 MHz to 1.8 GHz, including 1.6 GHz, each with every
+       interleaving spur below −70 dBFS
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+Each runs on ``tb_top.sv`` from its scenario file. The window is 2^12 frames
+(``WINDOW_LOG2`` = 12) unless a test states otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Status
+     - Content
+   * - ``top_identity``
+     - exists
+     - random codes, a tone, constant codes and gaps through the reset
+       generation, all builds
+   * - ``top_overrange``
+     - exists
+     - over-range bits reach TUSER on valid frames only, and clipped codes
+       pass unchanged
+   * - ``top_overrun``
+     - exists
+     - TREADY low in random cycles, with the lost frames, the frames around
+       them and the latency
+   * - ``top_reset_midtraffic``
+     - exists
+     - resets in mid-traffic, with the frames in flight dropped, TVALID low
+       from the fall of ``rst_ni``, and a valid frame and an APB access in the
+       first cycle after each reset
+   * - ``top_reset_apb``
+     - planned
+     - APB accesses in the first cycle after reset in the setup and the
+       access phase, and an access cut by a reset
+   * - ``top_regs``
+     - planned
+     - reset value and access type of every register, unmapped and unaligned
+       addresses, partial strobes, writes to read-only registers and illegal
+       configuration values
+   * - ``top_irq``
+     - planned
+     - every raw interrupt bit from its event, enables, the masked status,
+       the level of ``irq_o`` and a W1C write at the edge of a hardware set
+   * - ``top_lanemap_apply``
+     - planned
+     - legal applies under traffic, illegal maps refused, an apply while an
+       earlier one waits, and an apply while a token is in flight
+   * - ``top_commit``
+     - planned
+     - software commit of the shadow bank, its refusals, shadow writes while
+       it waits, the token bound of 90 cycles and the check that follows
+   * - ``top_bypass``
+     - planned
+     - bypass bits through ``CTRL``, the end of adaptation, invalid windows and
+       unchanged latency
+   * - ``top_converge``
+     - planned
+     - the coefficient loop from default coefficients with plant errors,
+       bit-exact with every commit and log entry compared
+   * - ``top_rollback``
+     - planned
+     - a commit that worsens the metric, its rollback, the fault after
+       ``FAULT_ROLLBACKS`` rollbacks and the check timeout
+   * - ``top_spare_apb``
+     - planned
+     - preload by pairs, readback of every copy, every verify result, commit
+       requests and their refusals, and writes, reads, ``VERIFY`` and
+       ``CLEAR`` refused while the spare is locked
+   * - ``top_hist_capture``
+     - planned
+     - software capture and readback of every histogram RAM and the run
+       records, compared with the model
+   * - ``top_table_rollback``
+     - planned
+     - rollback of a table swap while a finished run and an APB preload both
+       try to write the locked spare, through the 32 cycles after the
+       rollback token
+   * - ``top_hist_abandon``
+     - planned
+     - a run after an abandoned run and after reset, with the resulting table
+       compared with the model
+   * - ``top_interferer``
+     - planned
+     - an interferer above a sixth of the sample rate
+   * - ``top_clipping``
+     - planned
+     - full-scale clipping bursts
+   * - ``top_silent``
+     - planned
+     - silent input and DC input
+   * - ``top_monotone``
+     - planned
+     - a slow ramp over every code of every channel after table commits, with
+       each channel's output checked to be non-decreasing
+   * - ``top_random``
+     - planned
+     - random traffic, gaps, TREADY drops, APB traffic and resets on fixed
+       seeds, all builds
+   * - ``regs_header``
+     - planned
+     - compiles ``sw/sco_regs.h`` and compares every offset, field and reset
+       value with the model's register map
+
+A release also runs ``top_identity`` on the synthesized netlist, started from
+unknown values in the simulator, and checks that every control output is
+known once the reset ends.
+
+Calibration tests
+~~~~~~~~~~~~~~~~~
+
+These tests cover the statistics, histogram, solver, coefficient and health
+units. The units are not built yet, so every test is planned. In the
+Testbench column, top is ``tb_top.sv``, and ``coef``, ``solver`` and ``hist``
+are the unit testbenches in ``dv/tb``, which drive their unit alone. Every
+run is compared bit for bit with the model in addition to the checks listed.
+The window is 2^12 frames unless the line states otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 9 33 40
+
+   * - Test
+     - Testbench
+     - Stimulus
+     - Checks
+   * - ``stats_exact``
+     - top
+     - random codes, multitones and gaps in every phase, at W = 10 and 12, all
+       builds
+     - every sum of every slot in the full and half snapshots, read through
+       ``SNAP_LO`` and ``SNAP_HI``, with the taper and its linear blocks, the
+       shift sh, the lane 31 to lane 0 wrap, zero samples for frames that are
+       not valid and the copy after each half
+   * - ``stats_dr1``
+     - top
+     - a −1 dBFS tone at 100 MHz on the (4, 10) build at W = 16 and on the
+       default build at W = 18, and a full-scale tone at W = 18 on every build
+     - no sum saturates in any window (bit 2 of ``STAT_FLAGS`` clear, no
+       ``LOG_WINDOW_SATURATION``), and the windows of the −1 dBFS tones are
+       valid
+   * - ``stats_variation``
+     - top
+     - Gaussian traffic, and −1 dBFS tones whose alias drifts slowly through DC
+       near k·fs/M and k·fs/(2M), at W = 12 and 16, with and without an
+       excluded slot
+     - bits 0 and 1 of ``STAT_FLAGS`` for every slot, clear for the Gaussian
+       traffic at ``VAR_K`` = 8 and for the excluded slot and set for the
+       drifting tones, and the full snapshot complete 128 cycles after the last
+       accumulation frame
+   * - ``period_timing``
+     - top
+     - gaps at settle 0, at settle 1, in the accumulation phase and in the
+       solve slot, writes of ``WINDOW_LOG2``, decision-point tokens on valid
+       and invalid frames, and resets
+     - the first period without transit, settle 0 waiting for a valid frame,
+       periods of 2^W + S + 29 cycles without gaps, the token frame at the
+       statistics tap right after the transit phase, W changing at the next
+       decision point, ``STATUS.PHASE``, the window index, and the budgets of
+       the solve slot (assertions)
+   * - ``sw_token_window``
+     - top
+     - lane map applies, bypass changes and software commits written in every
+       phase, within 29 cycles before a decision point and while a token is in
+       flight
+     - each token in the first cycle in which one can issue and at most 90
+       cycles after its write, one token for every waiting change,
+       ``IRQ_RAW.APPLIED``, ``LOG_WINDOW_TOKEN`` for the window whose settle 0
+       to decision point span holds the token frame, and decision points that
+       do not move
+   * - ``decision_rows``
+     - coef
+     - decision points with and without a pending check, valid and invalid
+       windows, worse and better metrics, retire requests, exclusion changes,
+       freeze, eligible tables and proposals
+     - the row taken (1 to 10) and its token, a cancellation and a retire in
+       one token, the check aged to ``CHECK_TIMEOUT``, table swaps and
+       coefficient commits taking turns, the consecutive rollback count with
+       the rollback fault at ``FAULT_ROLLBACKS``, and the log entries
+   * - ``limiter``
+     - coef
+     - residual vectors of every kind at random and at the step limits and
+       bounds, with no or one excluded channel, at every ``MU_SHIFT_MAX``
+     - mean removal, rounding at k = F + u + h, the residue added to the lowest
+       included channel, the first halving that fits up to ``HALVINGS_MAX``,
+       ``LOG_KIND_BOUND`` with the kind, the bound hit count and the bound
+       fault at ``FAULT_BOUNDS``
+   * - ``invariants``
+     - top
+     - long runs with adaptation, exclusions, rollbacks, table swaps and
+       software commits on fixed seeds, all builds
+     - after every token, skews that sum to zero, gains that sum to M · 131072,
+       offsets that sum to zero and every active value within its bound, and a
+       monotone corrected transfer for every committed table
+   * - ``step_schedule``
+     - coef
+     - confirmed, rolled back and held commits of each kind, and adaptation
+       restarted by ``ADAPT_EN``, by the end of freeze and by clearing a bypass
+       bit
+     - the acquisition count of each kind, raised only by a confirmed solver
+       commit that updated the kind and cleared when adaptation starts, and the
+       shift u = min(⌊log2(n + 1)⌋, ``MU_SHIFT_MAX``) of every update
+   * - ``metric_check``
+     - coef
+     - full snapshots at random, with excluded slots and with T = 0, and check
+       metrics on both sides of the failing limit
+     - the metric, a failed check only when the check metric exceeds the
+       baseline plus its ``METRIC_MARGIN`` shift plus ``METRIC_FLOOR``, and
+       rows 4 and 5
+   * - ``sw_commit_baseline``
+     - top
+     - software commits of the shadow bank and of the spare after a valid
+       window, after an invalid window and with a token since the last
+       accumulation phase
+     - the baseline taken from the window of the most recent decision point
+       only when it was valid and no token issued since its accumulation phase,
+       confirmation at the token otherwise with the spare lock held 32 cycles,
+       the shadow residual through the limits with F = 0 and u = 0, and the
+       check that follows
+   * - ``table_eligibility``
+     - top
+     - valid runs ending at different points of a period with the spare free,
+       locked or holding a waiting table, on the (4, 10) and (16, 12) builds at
+       W = 10 and 12, and waiting tables dropped by an exclusion, an ownership
+       change and freeze
+     - the eligibility decision point E periods after d\ :sub:`0`, the frames
+       of several table swaps, program and verify pass ended before eligibility
+       (assertion), and the spare cleared when a waiting table is dropped
+   * - ``table_program_exact``
+     - solver
+     - histograms from the plant (Gaussian, multitone, weakly excited and
+       clipped input) and random counts, with window programs in between
+     - fU, θ, the code centers, the weighted slope, the deltas and the monotone
+       raise, every pair written with ``WRITER_SOLVER`` and a verify result of
+       ``VERIFY_PASS``, chunks of at most 512 cycles and at most 2^(N+6) cycles
+       in all
+   * - ``hist_run``
+     - hist
+     - random codes with repeats at every forwarding distance, counts near 2^32
+       − 1, random RAM contents at the start, gaps, frames outside accumulation
+       phases, and a run after an abandoned run
+     - the content of every RAM, the lane RAMs by copy and the ensemble by
+       rotating lane, the clear in the first 2^(N−1) cycles, counting of valid
+       accumulation frames after the clear only, the end after 2^``RUN_LOG2`` /
+       P counted frames, and the five totals
+   * - ``run_verdict``
+     - top
+     - runs with too few distinct codes and with too many rail counts, and runs
+       stopped by a gap, an exclusion of their channel, freeze, a lane map
+       token and an ownership change
+     - the ``LOG_RUN_*`` code and channel of each, taking the first cause that
+       applies, no table from an invalid run, the RAMs free again, and
+       ``HIST_STATUS`` for captures
+   * - ``solver_exact``
+     - solver
+     - full and half snapshots at random and from the plant, with none, one and
+       two excluded slots, broadband and tone statistics, and operands at the
+       limits of every width
+     - λ, the offset, gain and skew residuals with and without the double link,
+       every gating check of every kind, ``LOG_KIND_HOLD``, the arithmetic
+       exceptions with the proposal dropped, and the window program within its
+       budget
+   * - ``health_verdicts``
+     - top
+     - windows made to fail each of the twelve reasons alone and several
+       together, and dead candidates with agreeing and disagreeing slots
+     - the reason in the order of the verdict table, one log entry per change
+       of reason with its channel field, ``INVALID_COUNT``, ``WINDOW_COUNT``,
+       ``IRQ_RAW.WINDOW``, and the verdict within 1024 cycles of the solve slot
+       start
+   * - ``stuck_exclusion``
+     - top
+     - one channel stuck at one code under a tone, one lane of a channel stuck,
+       every channel stuck (silent input), a second stuck channel, and
+       ``EXCLUDE`` cleared by software
+     - exclusion in the cycle the channel becomes stuck with
+       ``LOG_EXCLUDE_STUCK``, every sum that touches the channel left out,
+       valid windows after the exclusion, a pending check cancelled, the run
+       abandoned, no exclusion for silent input, the exclusion fault for the
+       second channel, and the channel included again at settle 0 of the next
+       window
+   * - ``freeze_bound``
+     - top
+     - every fault: metric rollbacks, bound hits, an arithmetic fault forced at
+       the solver, a parity flip in the spare before a solver verify pass, a
+       second exclusion and an overrun, during table programs, runs and pending
+       checks
+     - freeze within 3 cycles of the condition at its source (assertion), the
+       ``FAULT`` bit and its log entry, no commit under freeze, the pending
+       check rolled back, retires still taken, the spare cleared, one event per
+       condition, and the release in the cycle after the last ``FAULT`` bit
+       clears
+   * - ``fault_log``
+     - top
+     - events of several kinds in one cycle, more than 32 entries, a pop at the
+       edge of a push into a full log, and pops of an empty log
+     - the order of entries as in the event table of :doc:`health`, their
+       channel fields and window index, one entry per cycle, the overflow at
+       the 33rd entry with ``LOG_STATUS.OVERFLOW`` and
+       ``IRQ_RAW.LOG_OVERFLOW``, and ``LOG_HEAD``, ``LOG_STATUS.COUNT`` and
+       ``LOG_POP``
+   * - ``retire_parity``
+     - top
+     - parity flips in committed tables on valid frames, between decision
+       points, during a pending check and under freeze
+     - the retire at the next decision point, alone (row 3) or with a rollback
+       in one token (rows 1 and 2), ``LOG_TABLE_RETIRE`` for each channel, the
+       valid bit cleared and delta 0 on the channel's lanes, the refresh queued
+       and served first, and the queue entry cleared when the new table is
+       confirmed
+   * - ``ownership_abort``
+     - top
+     - ``ADAPT_EN`` cleared and set, bypass bits and faults during window
+       programs, table programs with solver writes in flight and histogram
+       runs, with APB accesses to the solver's resources
+     - both programs aborted, the run abandoned with ``LOG_RUN_ABANDONED``, the
+       spare unwritten, a pending check kept, a waiting commit request
+       cancelled, the solver write in flight written before the first APB
+       write, and PSLVERR for every access to a resource the solver owns
+   * - ``case1_broadband``
+     - top
+     - W = 16, flat traffic to 1.8 GHz under the plant of the targets from
+       reset, and a plant with one sampling interval widened by 0.02 Ts
+     - the widened interval read as wide (a positive link) in the first skew
+       proposal, and after 16 windows every interleaving spur below −70 dBFS
+       when the active coefficients are applied to the tones of the broadband
+       measurement of target 1 (see `Targets`_)
+   * - ``case2_tone400``
+     - top
+     - W = 16, a −1 dBFS tone at 400 MHz + 20 Hz for 40 windows, then a
+       multitone with the signal of one channel removed
+     - no exclusion under the tone, its windows invalid with
+       ``LOG_WINDOW_SPREAD`` and the channel of the lowest dead candidate, no
+       fault, and under the multitone the dead channel excluded with
+       ``LOG_EXCLUDE_DEAD``
+   * - ``case3_alias``
+     - top
+     - W = 16, convergence on the multitone of target 1, then a −1 dBFS tone at
+       800.012256 MHz for 16 windows
+     - every interleaving spur of a record at the end of each window below −70
+       dBFS
+   * - ``case4_gaussian``
+     - top
+     - the broadband measurement of target 1 (Gaussian traffic of 512 LSB RMS
+       from 108 MHz to 1794 MHz, W = 16)
+     - the step size shift of every commit, and every interleaving spur below
+       −70 dBFS as that measurement defines
+   * - ``case6_stuck``
+     - top
+     - W = 16, channel 5 stuck at one code, channel 4 at +4 ps and channel 6 at
+       −4 ps, the other channels as in the plant of the targets, under the
+       multitone of target 1
+     - channel 5 excluded, the double link in every skew proposal, and after 16
+       windows an RMS skew error of the included channels below 0.1 ps, with no
+       ramp across them
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Checked by
+   * - the skew estimates sum to zero
+     - the model on every proposal and commit, an assertion in ``sco_coef``
+       on every skew vector it commits, and ``invariants``
+   * - each channel's corrected transfer is monotone
+     - the verify pass, an assertion that a set becomes valid only after a
+       verify pass, the model on every committed table, ``invariants`` and
+       ``top_monotone``
+   * - committed coefficients stay within bounds
+     - the model, an assertion in ``sco_coef`` that compares every active
+       entry with ``OFFSET_LIMIT``, ``GAIN_LIMIT`` and ``SKEW_LIMIT``, and
+       ``invariants``
+   * - the latency is constant
+     - every test, which checks each output frame in the 29th cycle after
+       its input, and an assertion in ``sco_top``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 20 52
+
+   * - Corner case
+     - Test
+     - Pass condition
+   * - interferer above a sixth of the sample rate
+     - ``top_interferer``
+     - every window with the interferer is invalid for out-of-band energy,
+       one ``LOG_WINDOW_OUT_OF_BAND`` entry is logged, and nothing commits
+   * - a sub-ADC stuck at one code
+     - ``stuck_exclusion``, ``case6_stuck``
+     - the channel is excluded, its two pairs leave the solve, the windows
+       after the exclusion stay valid, and the neighbors' skews converge
+       without a ramp
+   * - full-scale clipping
+     - ``top_clipping``
+     - windows with more over-range samples than ``CLIP_SHIFT`` allows are
+       invalid and nothing commits from them
+   * - silent input
+     - ``top_silent``
+     - silent and DC windows are invalid and nothing commits
+   * - a parity error in mid-stream
+     - ``dp_parity``, ``retire_parity``
+     - the sample's delta is zero, its TUSER flag and channel flag are set,
+       the window is invalid and the table is retired
+
+Formal proofs
+-------------
+
+Each proof runs in SymbiYosys at a small size, and each property is also
+written as a concurrent assertion that runs in simulation. The proofs use
+L = 8 lanes and M = 4 channels (P = 2). A proof in prove mode states its
+induction depth, and a bounded proof states its depth. An undecided proof
+fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 40 30
+
+   * - Proof
+     - Status
+     - Property
+     - Size and depth
+   * - ``formal/tblmap``
+     - exists
+     - the table set map stays a permutation of the sets and the spare, no
+       table is written in a cycle in which a lane reads it, and only the
+       spare set is written
+     - ``sco_lutpool`` at N = 4 with free inputs, prove mode, base case 4
+       cycles, induction depth 4
+   * - ``formal/generation``
+     - planned
+     - a commit never mixes banks: every stage selects the coefficients of
+       one generation for a whole frame
+     - N = 4, two tokens in flight over the 29 stages, depth 64
+   * - ``formal/hist_once``
+     - planned
+     - each histogram increment lands exactly once, with repeated codes in
+       the pipeline
+     - N = 3, one lane RAM and the ensemble, depth 12
+   * - ``formal/window_commit``
+     - planned
+     - an invalid window never commits
+     - window and solve slot reduced to 4 frames each for the proof, depth
+       48
+   * - ``formal/fault_freeze``
+     - planned
+     - every fault reaches freeze within 3 cycles of its condition at the
+       source, the bound of :doc:`health`
+     - every fault source free, prove mode, induction depth 8
+
+Cover points
+------------
+
+Every cover point is a ``SCO_COVER`` property in the RTL or a covergroup in a
+testbench, and the coverage run requires each to be hit at least once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 46
+
+   * - Cover point
+     - Unit
+     - Expected from
+   * - token on a valid frame and on an invalid frame
+     - datapath
+     - ``dp_random_coef``
+   * - token on the frame after a gap
+     - datapath
+     - ``dp_skew_boundary``
+   * - parity error on every lane
+     - lutpool
+     - ``lutpool``, ``dp_parity``
+   * - spare write refused while locked
+     - lutpool
+     - ``lutpool``
+   * - every verify result
+     - lutpool
+     - ``lutpool``, ``dp_tables``
+   * - verify pass cut by a clear
+     - lutpool
+     - ``lutpool``
+   * - sample saturated at both rails
+     - ogain, skew
+     - ``dp_random_coef``
+   * - stuck counter at its threshold and at saturation
+     - ingress
+     - ``stuck_exclusion``
+   * - over-range clear at the edge of an increment
+     - ingress
+     - ``top_overrange``
+   * - overrun
+     - egress
+     - ``top_overrun``
+   * - reset with a frame in every pipeline stage
+     - top
+     - ``top_reset_midtraffic``
+   * - APB access taken in the first cycle after reset
+     - regs
+     - ``top_reset_apb``
+   * - every PSLVERR cause
+     - regs
+     - ``top_regs``, ``top_spare_apb``
+   * - W1C at the edge of a hardware set
+     - regs
+     - ``top_irq``
+   * - log pop at the edge of a push, pop of an empty log, overflow
+     - health
+     - ``fault_log``
+   * - every log code
+     - health
+     - ``health_verdicts``, ``fault_log`` and the corner-case tests
+   * - every reason of the window verdict, spread included
+     - health
+     - ``health_verdicts``, ``case2_tone400``
+   * - skew ring closed by the double link
+     - solver
+     - ``solver_exact``, ``case6_stuck``
+   * - every decision: coefficient commit, table swap, rollback, retire,
+       nothing
+     - coef
+     - ``decision_rows``, ``top_converge``, ``table_eligibility``
+   * - check cancelled by parity retire, exclusion and freeze
+     - coef
+     - ``decision_rows``, ``retire_parity``
+   * - kind scaled by halving, and held at the last halving
+     - coef
+     - ``limiter``
+   * - spare access refused in the 32 cycles after a rollback token
+     - regs
+     - ``top_table_rollback``
+   * - repeated code at every forwarding distance
+     - hist
+     - ``hist_run``
+   * - run abandoned for every reason
+     - hist
+     - ``hist_run``, ``run_verdict``, ``top_hist_abandon``
+   * - table program yields and resumes
+     - solver
+     - ``table_program_exact``
+   * - software token delayed by a decision point
+     - coef
+     - ``sw_token_window``, ``top_commit``
+   * - ownership change with a solver write in flight
+     - regs
+     - ``ownership_abort``
+
+Coverage
+--------
+
+``make coverage`` runs the whole suite under Verilator with line and branch
+coverage and merges the results. Lines and branches must each reach 90% of the
+RTL. Every exclusion is listed with its reason in ``dv/coverage/exclusions``,
+and code under ``ifndef SYNTHESIS`` is not counted. Cover points are read from
+the coverage data file, and an unhit cover point fails the run.
+
+Mutants
+-------
+
+Thirty one-line faults are planted in the RTL to check that the tests find
+real faults. A script (``dv/mutants/draw.py``) draws the lines with ``shuf``
+from a fixed random source and takes each line's fault from a fixed list of
+operators. Half of the faults are in control logic and half in data logic,
+shared across the units as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 48
+
+   * - Unit
+     - Control
+     - Data
+     - Total
+     - Test that must catch them
+   * - ingress
+     - 1
+     - 1
+     - 2
+     - ``dp_random_coef``
+   * - lutpool
+     - 3
+     - 1
+     - 4
+     - ``lutpool``
+   * - ogain
+     - 1
+     - 1
+     - 2
+     - ``dp_random_coef``
+   * - skew
+     - 1
+     - 2
+     - 3
+     - ``dp_random_coef``
+   * - egress
+     - 1
+     - 1
+     - 2
+     - ``top_overrun``
+   * - stats
+     - 1
+     - 2
+     - 3
+     - ``stats_exact``
+   * - hist
+     - 1
+     - 2
+     - 3
+     - ``hist_run``
+   * - solver
+     - 1
+     - 3
+     - 4
+     - ``solver_exact``
+   * - coef
+     - 2
+     - 2
+     - 4
+     - ``decision_rows``, ``limiter``
+   * - health
+     - 2
+     - 0
+     - 2
+     - ``health_verdicts``
+   * - regs
+     - 1
+     - 0
+     - 1
+     - ``top_regs``
+   * - total
+     - 15
+     - 15
+     - 30
+     -
+
+The rows are kept in ``dv/mutants/mutants.tsv`` with the old text, the new
+text and the test that must catch each. A unit's rows are drawn once, when
+its own tests first pass, and are committed before any run. A row leaves the
+table only when it does not build or its line is gone, and later draws only
+add rows. ``make mutants`` applies each enabled row to a copy of the RTL and
+runs its test. A mutant that survives gets a new test, or is shown equivalent
+with eqy or mcy. At most two may be waived, each with its reason in the
+table.
+
+Targets
+-------
+
+The four targets are those of the requirements and are measured as follows.
+Targets 1 and 2 run on the default build with ``WINDOW_LOG2`` = 16, and every
+target run also compares its output bit for bit with the model.
+
+Plant
+~~~~~
+
+Unless a target states otherwise, the plant draws each channel's skew
+uniformly within ±4 ps, its gain error within ±2% and its offset within
+±8 LSB, on the run's seed. Each target runs on five seeds and on two fixed
+patterns: skews alternating between +4 and −4 ps on half of the channels with
+the other half at zero, and every error at the edge of its range with
+alternating signs. The plant adds white Gaussian noise of 0.3 LSB RMS at the
+converter input. The noise dithers the quantizer, so a tone at an exact
+k·fs/(2M) does not leave a fixed quantization error per channel that would
+read as an offset spur. Targets 1 and 2 use no per-level reference errors,
+and target 4 adds them.
+
+Spurs
+~~~~~
+
+A record is 2^18 consecutive output samples (8192 frames), weighted by a
+four-term Blackman-Harris window. For a tone at f, the interleaving spurs are
+the components at k·fs/M and at k·fs/M ± f for k from 1 to M − 1, folded into
+0 to fs/2. The level of a spur is the power of the nine bins centered on its
+frequency, relative to a full-scale sine of amplitude 32768, in dBFS. A spur
+within eight bins of the tone cannot be told from it and is not counted.
+Harmonics of the tone are not interleaving spurs.
+
+Target 1, spurs (``target_spur``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop first converges from reset on a multitone of eight tones of equal
+amplitude between 100 MHz and 1.8 GHz, at −13 dBFS RMS, for 16 windows.
+Adaptation then keeps running while a −1 dBFS tone steps through 100 MHz to
+1.8 GHz in steps of 100 MHz, and through 399, 401, 799, 801, 1199, 1201, 1599
+and 1601 MHz. This includes every k·fs/(2M) of the default build (400, 800,
+1200 and 1600 MHz) and the frequencies 1 MHz on either side. Each tone runs
+for four periods, and one record is taken at the end of each period. At the
+exact alias frequencies the test also checks that the kinds that the tone
+disturbs are held and not committed. The sweep can be split over several
+runs, each of which converges first.
+
+The measurement also covers broadband traffic. After the same convergence,
+adaptation runs for 32 windows on Gaussian traffic of 512 LSB RMS from
+108 MHz to 1794 MHz (``case4_gaussian``). A record of noise cannot show a
+spur at −70 dBFS above its own noise, so at the end of each window the model
+applies the active coefficients, which the run matches bit for bit, to
+−1 dBFS tones at 237, 1013 and 1787 MHz through its datapath and the same
+plant, and takes one record of each.
+
+The target is met when every interleaving spur of every record of the sweep
+and of the broadband measurement is below −70 dBFS.
+
+Target 2, convergence (``target_convergence``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The run starts from reset with default coefficients and ``CTRL.ADAPT_EN``
+written in the first cycle after reset, under target 1's plant, with a
+−1 dBFS tone at 237, 1013 or 1787 MHz (one run each). Records are taken
+back to back from the first valid frame. The convergence time is the end of
+the first record after which every record of the run meets target 1's spur
+limit. The target is met when it is at most 16 × 2^16 = 1,048,576 cycles,
+and the run continues to 20 × 2^16 cycles to show that it holds.
+
+Target 3, latency (``target_latency``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Marker frames with codes that occur nowhere else are sent between gaps while
+the loop commits, confirms and rolls back, swaps and retires tables, applies
+lane maps, switches every bypass bit, takes a parity error, an overrun and a
+fault, and freezes and is released. The delay from each marker at the
+converter port to its appearance at the stream port is measured. The target
+is met when every delay equals ``BUILD.LATENCY`` (29 cycles), which is at most
+32. Every other test also checks each output frame at 29 cycles.
+
+Target 4, DNL (``target_dnl``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The run uses the (4, 10) build with ``RUN_LOG2`` = 18, so each histogram run
+counts 2^18 samples of its channel. The plant adds per-level reference errors
+to target 1's errors, drawn so that the measure below is at least 0.3 LSB RMS
+for every sub-ADC before correction. The input is a multitone of eight tones
+between 100 MHz and 1.8 GHz at −13 dBFS RMS, which excites the codes
+smoothly without clipping. The run continues until every channel's table has
+been committed from one run and confirmed.
+
+For each sub-ADC, let C(k) be the true center of code k from the plant's
+reference levels, and y(k) = k + delta(k)/16 the corrected value of code k
+from the committed table. The residual INL of code k is y(k) − C(k) after a
+best-fit line over the measured codes is removed, and the residual DNL of
+code k is the difference of the residual INL of codes k and k − 1. The
+measured codes are those that the table program excited (above ``EXC_MIN``
+and ``ENS_MIN``). The target is met when the RMS residual DNL is below
+0.1 LSB for every sub-ADC.
