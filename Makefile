@@ -17,15 +17,21 @@ ci:
 	  $(MAKE) --no-print-directory $$step || { echo "FAIL make $$step"; status=1; }; \
 	done; exit $$status
 
-# verilator -Wall and slang on every build
-lint:
-	@failed=0; for build in $(BUILDS); do \
-	  defs="$$(echo $$build | awk -F, '{print "+define+SCO_NUM_CHANNELS="$$1" +define+SCO_CODE_WIDTH="$$2}')"; \
-	  if verilator --lint-only -Wall rtl/lint.vlt -f rtl/sco_top.f $$defs --top-module sco_top; \
-	  then echo "PASS lint verilator $$build"; else echo "FAIL lint verilator $$build"; failed=$$((failed+1)); fi; \
-	  if slang -q -Wextra -Werror -f rtl/sco_top.f $$defs --top sco_top; \
-	  then echo "PASS lint slang $$build"; else echo "FAIL lint slang $$build"; failed=$$((failed+1)); fi; \
-	done; echo "$$((12-failed)) passed, $$failed failed"; test $$failed -eq 0
+# verilator -Wall and slang on every build, builds side by side
+lint: | build
+	@for build in $(BUILDS); do \
+	  ( defs="$$(echo $$build | awk -F, '{print "+define+SCO_NUM_CHANNELS="$$1" +define+SCO_CODE_WIDTH="$$2}')"; \
+	    log=build/lint_$${build/,/_}; \
+	    verilator --lint-only -Wall rtl/lint.vlt -f rtl/sco_top.f $$defs --top-module sco_top > $$log.verilator 2>&1; \
+	    echo $$? > $$log.verilator.status; \
+	    slang -q -Wextra -Werror -f rtl/sco_top.f $$defs --top sco_top > $$log.slang 2>&1; \
+	    echo $$? > $$log.slang.status ) & \
+	done; wait; \
+	failed=0; for build in $(BUILDS); do for tool in verilator slang; do \
+	  log=build/lint_$${build/,/_}.$$tool; \
+	  if [ "$$(cat $$log.status 2>/dev/null)" = 0 ]; then echo "PASS lint $$tool $$build"; \
+	  else echo "FAIL lint $$tool $$build"; grep -E "Warning|Error|warning|error" $$log | head -20; failed=$$((failed+1)); fi; \
+	done; done; echo "$$((12-failed)) passed, $$failed failed"; test $$failed -eq 0
 
 model-test:
 	cd dv/model && python3 -m pytest -q tests
@@ -34,7 +40,7 @@ test: model-test
 	python3 dv/run_tests.py --jobs $(NPROC)
 
 # synthesis reads the whole design, no latch, loop, undriven or multiply driven net
-elab:
+elab: | build
 	@failed=0; for build in $(BUILDS); do \
 	  defs="$$(echo $$build | awk -F, '{print "+define+SCO_NUM_CHANNELS="$$1" +define+SCO_CODE_WIDTH="$$2}')"; \
 	  if $(ELAB_CMD) +incdir+rtl $$defs $(RTL_FILES) > build/elab_$${build/,/_}.log 2>&1; \
@@ -58,4 +64,3 @@ clean:
 build:
 	mkdir -p build
 
-elab lint: | build

@@ -26,7 +26,7 @@ def tag(build):
 
 
 def flist(test):
-    return ["-f", "rtl/sco_top.f", "-f", test["flist"]]
+    return [word for path in test["flists"] for word in ("-f", path)]
 
 
 def run(command, log, env=None, timeout=1800):
@@ -48,6 +48,7 @@ def verilator_build(test, build, jobs):
     binary = obj / test["top"]
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-O2",
+               "--timescale", "1ps/1ps",
                "-j", str(jobs), "--Mdir", str(obj), "--top-module", test["top"], "-o",
                test["top"]] + defines(build) + flist(test)
     status = run(command, obj.with_suffix(".log"))
@@ -76,15 +77,15 @@ def judge(log):
 
 
 def run_one(test, build, simulator, binary, seed):
-    name = f"{test['name']}[{build}][{simulator}]"
-    plusargs = list(test.get("plusargs", [])) + [f"+seed={seed}"]
+    name = f"{test['name']}[{build}][{simulator}][seed {seed}]"
+    plusargs = [f"+seed={seed}"] + list(test.get("plusargs", []))
     if "case" in test:
         folder = vectors(test["case"], build)
         if folder is None:
             return name, False, "vector generation failed"
         plusargs += [f"+vectors={folder}",
                      f"+capture={folder}/capture_{simulator}.txt"]
-    log = BUILD / "logs" / f"{test['name']}_{tag(build)}_{simulator}.log"
+    log = BUILD / "logs" / f"{test['name']}_{tag(build)}_{simulator}_{seed}.log"
     if simulator == "verilator":
         if binary is None:
             return name, False, "build failed"
@@ -94,7 +95,7 @@ def run_one(test, build, simulator, binary, seed):
         if not template:
             return name, False, "SCO_SIM_RUN not set, simulator unavailable"
         command = shlex.split(template.format(
-            top=test["top"], seed=seed, defines=" ".join(defines(build)),
+            top=test["top"], seed=seed, dut=test["dut"], defines=" ".join(defines(build)),
             files=" ".join(flist(test)))) + plusargs
     status = run(command, log, timeout=test.get("timeout", 1800))
     ok, detail = judge(log)
@@ -119,25 +120,26 @@ def main():
     jobs = []
     for test in tests:
         for build in (BUILDS if test.get("builds") == "all" else test.get("builds", ["16,12"])):
-            for simulator in test.get("simulators", ["verilator"]):
-                if simulator in simulators:
-                    jobs.append((test, build, simulator))
+            for simulator in test.get("simulators", ["verilator", "sim"]):
+                for seed in test.get("seeds", [args.seed]):
+                    if simulator in simulators:
+                        jobs.append((test, build, simulator, seed))
 
     binaries = {}
-    needed = {(t["top"], t["flist"], b) for t, b, s in jobs if s == "verilator"}
+    needed = {(t["top"], tuple(t["flists"]), b) for t, b, s, _ in jobs if s == "verilator"}
     build_jobs = max(1, args.jobs // max(1, len(needed)))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         futures = {}
-        for test, build, simulator in jobs:
-            key = (test["top"], test["flist"], build)
+        for test, build, simulator, _ in jobs:
+            key = (test["top"], tuple(test["flists"]), build)
             if simulator == "verilator" and key not in futures:
                 futures[key] = pool.submit(verilator_build, test, build, build_jobs)
         binaries = {key: future.result() for key, future in futures.items()}
 
         results = list(pool.map(
             lambda job: run_one(job[0], job[1], job[2],
-                                binaries.get((job[0]["top"], job[0]["flist"], job[1])),
-                                args.seed), jobs))
+                                binaries.get((job[0]["top"], tuple(job[0]["flists"]), job[1])),
+                                job[3]), jobs))
 
     passed = failed = expected = 0
     for name, ok, detail in results:

@@ -82,15 +82,15 @@ package sco_pkg;
 
   // frame control, travels with the data through every stage
   typedef struct packed {
-    logic                      valid;
-    logic                      token;
-    logic [NUM_LANES-1:0]      overrange;
-    logic [NUM_LANES-1:0]      parity_error;
-    chan_t [NUM_LANES-1:0]     chan;
+    logic                  valid;
+    logic                  token;
+    logic [NUM_LANES-1:0]  overrange;
+    logic [NUM_LANES-1:0]  parity_error;
+    chan_t [NUM_LANES-1:0] chan;
   } frame_ctl_t;
 
   typedef struct packed {
-    frame_ctl_t           ctl;
+    frame_ctl_t            ctl;
     code_t [NUM_LANES-1:0] code;
   } code_frame_t;
 
@@ -100,7 +100,7 @@ package sco_pkg;
   } fine_frame_t;
 
   typedef struct packed {
-    frame_ctl_t              ctl;
+    frame_ctl_t                      ctl;
     sample_t [NUM_LANES-1:0] sample;
   } sample_frame_t;
 
@@ -124,8 +124,8 @@ package sco_pkg;
 
   // table set of each channel, the spare set and the set valid bits
   typedef struct packed {
-    logic [NUM_SETS-1:0]    valid;
-    set_t                   spare;
+    logic [NUM_SETS-1:0]     valid;
+    set_t                    spare;
     set_t [NUM_CHANNELS-1:0] set_of;
   } tblmap_t;
 
@@ -292,15 +292,15 @@ package sco_pkg;
   function automatic coef_t coef_identity();
     coef_t coef;
     coef.offset = '0;
-    coef.gain = GAIN_ONE;
-    coef.skew = '0;
+    coef.gain   = GAIN_ONE;
+    coef.skew   = '0;
     return coef;
   endfunction
 
   function automatic generation_t generation_reset();
     generation_t gen;
     gen.lanemap = lanemap_identity();
-    gen.tblmap = tblmap_reset();
+    gen.tblmap  = tblmap_reset();
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
       gen.coef[chan] = coef_identity();
     end

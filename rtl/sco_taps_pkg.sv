@@ -5,14 +5,6 @@ package sco_taps_pkg;
   localparam int unsigned TAP_FRAC = 14;
 
   // h[k] for k = 1..TAPS, h[-k] = -h[k], h[0] = 0
-  localparam int TAP [TAPS] = '{
-    15133,
-    -5938,
-    2606,
-    -1052,
-    353,
-    -87,
-    12
-  };
+  localparam int TAP[TAPS] = '{15133, -5938, 2606, -1052, 353, -87, 12};
 
 endpackage

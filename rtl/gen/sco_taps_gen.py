@@ -30,10 +30,11 @@ def render(taps):
         f"  localparam int unsigned TAP_FRAC = {TAP_FRAC};",
         "",
         "  // h[k] for k = 1..TAPS, h[-k] = -h[k], h[0] = 0",
-        "  localparam int TAP [TAPS] = '{",
+        "  localparam int TAP[TAPS] = '{" + ", ".join(str(v) for v in taps) + "};",
+        "",
+        "endpackage",
+        "",
     ]
-    lines += [f"    {v}{',' if i < TAPS - 1 else ''}" for i, v in enumerate(taps)]
-    lines += ["  };", "", "endpackage", ""]
     return "\n".join(lines)
 
 

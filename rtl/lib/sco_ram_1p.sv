@@ -1,17 +1,17 @@
 module sco_ram_1p #(
-  parameter int unsigned DEPTH = 2048,
-  parameter int unsigned WIDTH = 18,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 2048,
+    parameter  int unsigned WIDTH  = 18,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              clk_i,
-  input  logic              en_i,
-  input  logic              we_i,
-  input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  output logic [WIDTH-1:0]  rdata_o
+    input  logic              clk_i,
+    input  logic              en_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
 
-  logic [WIDTH-1:0] mem_q [DEPTH];
+  logic [WIDTH-1:0] mem_q[DEPTH];
 
   // read first, the port returns the old word on a write
   always_ff @(posedge clk_i) begin
