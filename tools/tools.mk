@@ -1,5 +1,5 @@
 # simulator: the run template filled in by dv/run_tests.py
-SIM_RUN = poppy sim {files} {defines} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut}
+SIM_RUN = poppy sim --timescale 1ps/1ps {files} {defines} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut}
 
 # elaboration check, every build
 ELAB_CMD = gatesyn lint --top sco_top --rules chip --no-latches
