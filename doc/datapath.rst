@@ -179,6 +179,12 @@ Every lane also has a 32-bit saturating over-range counter that counts valid
 frames with the lane's over-range bit set. ``overrange_clear_i`` clears every
 counter, and a clear wins over an increment in the same cycle.
 
+Both counters of a frame presented in cycle *c* are updated at the end of
+cycle *c* + 1, so ``stuck_o`` and ``overrange_count_o`` include that frame
+from cycle *c* + 2 on. ``stuck_o`` follows a change of ``stuck_threshold_i``
+in the same cycle. A clear asserted in cycle *c* + 1 removes the frame of
+cycle *c* from the count.
+
 Tables (sco_lutpool)
 --------------------
 
