@@ -1,0 +1,2 @@
+dv/tb/lutpool/tb_lutpool_pkg.sv
+dv/tb/lutpool/tb_lutpool.sv
