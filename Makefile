@@ -2,6 +2,7 @@ SHELL := /bin/bash
 NPROC ?= $(shell nproc)
 BUILDS := 16,12 8,12 4,12 16,10 16,14 4,10
 RTL_FILES = $(shell grep -v '^+' rtl/sco_top.f)
+SYN_FILES = $(filter-out rtl/lib/sco_ram_%,$(RTL_FILES)) $(shell grep -v '^+' rtl/asap7/asap7.f)
 
 include tools/tools.mk
 

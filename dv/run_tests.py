@@ -76,11 +76,11 @@ def judge(log):
     return True, f"{passed} passed"
 
 
-def run_one(test, build, simulator, binary, seed):
+def run_one(test, build, simulator, binary, seed, folders):
     name = f"{test['name']}[{build}][{simulator}][seed {seed}]"
     plusargs = [f"+seed={seed}"] + list(test.get("plusargs", []))
     if "case" in test:
-        folder = vectors(test["case"], build)
+        folder = folders.get((test["case"], build))
         if folder is None:
             return name, False, "vector generation failed"
         plusargs += [f"+vectors={folder}",
@@ -134,12 +134,15 @@ def main():
             key = (test["top"], tuple(test["flists"]), build)
             if simulator == "verilator" and key not in futures:
                 futures[key] = pool.submit(verilator_build, test, build, build_jobs)
+        cases = {(t["case"], b) for t, b, _, _ in jobs if "case" in t}
+        generated = {key: pool.submit(vectors, *key) for key in cases}
         binaries = {key: future.result() for key, future in futures.items()}
+        folders = {key: future.result() for key, future in generated.items()}
 
         results = list(pool.map(
             lambda job: run_one(job[0], job[1], job[2],
                                 binaries.get((job[0]["top"], tuple(job[0]["flists"]), job[1])),
-                                job[3]), jobs))
+                                job[3], folders), jobs))
 
     passed = failed = expected = 0
     for name, ok, detail in results:
