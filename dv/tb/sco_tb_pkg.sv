@@ -25,6 +25,11 @@ package sco_tb_pkg;
   } beat_t;
 
   typedef struct packed {
+    logic [NUM_LANES-1:0]              stuck;
+    logic [NUM_LANES-1:0][COUNT_W-1:0] count;
+  } counters_t;
+
+  typedef struct packed {
     logic                    psel;
     logic                    penable;
     logic                    pwrite;
@@ -51,7 +56,9 @@ package sco_tb_pkg;
     COMMAND_FLIP,
     COMMAND_READY,
     COMMAND_RESET,
-    COMMAND_APB
+    COMMAND_APB,
+    COMMAND_STUCK,
+    COMMAND_OCLEAR
   } command_e;
 
   // one stim.txt line
@@ -76,6 +83,7 @@ package sco_tb_pkg;
     logic [APB_ADDR_W-1:0] address;
     logic [APB_DATA_W-1:0] apb_data;
     logic         error;
+    logic [RUN_W-1:0] threshold;
   endclass
 
   // expected output of one frame line
@@ -209,8 +217,10 @@ package sco_tb_pkg;
     sco_tally tally;
     int       stim_file;
     int       expect_file;
+    int       counters_file;
     int       stim_line;
     int       expect_line;
+    int       counters_line;
 
     function new(string directory, sco_tally tally);
       this.directory = directory;
@@ -229,9 +239,18 @@ package sco_tb_pkg;
       return stim_file != 0 && expect_file != 0;
     endfunction
 
+    // a folder without counters.txt is not checked for the ingress counters
+    function bit open_counters();
+      counters_file = $fopen({directory, "/counters.txt"}, "r");
+      return counters_file != 0;
+    endfunction
+
     function void close();
       $fclose(stim_file);
       $fclose(expect_file);
+      if (counters_file != 0) begin
+        $fclose(counters_file);
+      end
     endfunction
 
     function void bad_line(string file, int line, string reason);
@@ -376,6 +395,21 @@ package sco_tb_pkg;
             command.cycles = int'(number);
           end
         end
+        "stuck": begin
+          command.kind = COMMAND_STUCK;
+          if (count != 1 || !parse_decimal(tokens[1], number) || number < 0
+              || number >= (longint'(1) << RUN_W)) begin
+            reason = "bad stuck line";
+          end else begin
+            command.threshold = RUN_W'(number);
+          end
+        end
+        "oclear": begin
+          command.kind = COMMAND_OCLEAR;
+          if (count != 0) begin
+            reason = "bad oclear line";
+          end
+        end
         "apb": begin
           command.kind = COMMAND_APB;
           if (count != 4 || !hex_fields(tokens, 1, 1, 1, value)
@@ -485,6 +519,35 @@ package sco_tb_pkg;
             return 1'b1;
           end
           beat.data[lane*SAMPLE_W+:SAMPLE_W] = field[SAMPLE_W-1:0];
+        end
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // next counters.txt line, 0 at the end of the file
+    function bit next_counters(output counters_t counters);
+      string text;
+      string tokens[$];
+      logic [63:0] field;
+      counters = '0;
+      while ($fgets(text, counters_file) != 0) begin
+        counters_line++;
+        split(text, tokens);
+        if (tokens.size() == 0 || tokens[0].getc(0) == "#") begin
+          continue;
+        end
+        if (tokens.size() != 1 + NUM_LANES || !parse_hex(tokens[0], NUM_LANES, field)) begin
+          bad_line("counters.txt", counters_line, "bad counters line");
+          return 1'b1;
+        end
+        counters.stuck = field[NUM_LANES-1:0];
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (!parse_hex(tokens[1 + lane], COUNT_W, field)) begin
+            bad_line("counters.txt", counters_line, "bad count field");
+            return 1'b1;
+          end
+          counters.count[lane] = field[COUNT_W-1:0];
         end
         return 1'b1;
       end
@@ -626,6 +689,79 @@ package sco_tb_pkg;
       end
       tally.record(ok);
       return entry;
+    endfunction
+  endclass
+
+  // stuck_o and overrange_count_o two cycles after each frame line
+  class sco_counter_checker;
+    typedef struct {
+      longint    cycle;
+      int        frame_index;
+      int        line;
+      counters_t expected;
+    } due_t;
+
+    string     directory;
+    sco_tally  tally;
+    bit        enabled;
+    due_t      due[$];
+    counters_t held;
+    int        compared;
+
+    function new(string directory, sco_tally tally);
+      this.directory = directory;
+      this.tally = tally;
+      held = '0;
+    endfunction
+
+    function void push(sco_expected_frame entry, counters_t expected);
+      due_t item;
+      item.cycle = entry.drive_cycle + longint'(INGRESS_LATENCY);
+      item.frame_index = entry.frame_index;
+      item.line = entry.line;
+      item.expected = expected;
+      due.push_back(item);
+    endfunction
+
+    function bit idle();
+      return due.size() == 0;
+    endfunction
+
+    // a cycle without a line due follows a reset or the end of the stimulus, and in both the
+    // counters keep the values of the last line, which are zero after a reset
+    function void sample(longint cycle, logic [NUM_LANES-1:0] stuck,
+                         logic [NUM_LANES-1:0][COUNT_W-1:0] count);
+      due_t item;
+      counters_t expected;
+      string where;
+      bit ok;
+      if (!enabled) begin
+        return;
+      end
+      expected = held;
+      where = $sformatf("%s cycle %0d (no frame line due)", directory, cycle);
+      if (due.size() > 0 && due[0].cycle == cycle) begin
+        item = due.pop_front();
+        expected = item.expected;
+        held = item.expected;
+        where = $sformatf("%s frame %0d (stim.txt:%0d) cycle %0d", directory, item.frame_index,
+                          item.line, cycle);
+      end
+      ok = 1'b1;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (stuck[lane] !== expected.stuck[lane]) begin
+          tally.report($sformatf("%s lane %0d stuck_o expected %b seen %b", where, lane,
+                                 expected.stuck[lane], stuck[lane]));
+          ok = 1'b0;
+        end
+        if (count[lane] !== expected.count[lane]) begin
+          tally.report($sformatf("%s lane %0d overrange_count_o expected %h seen %h", where, lane,
+                                 expected.count[lane], count[lane]));
+          ok = 1'b0;
+        end
+      end
+      compared++;
+      tally.record(ok);
     endfunction
   endclass
 
@@ -966,6 +1102,7 @@ package sco_tb_pkg;
     sco_stream_checker stream;
     sco_apb_master     apb;
     sco_spare_driver   spare;
+    sco_counter_checker counters;
 
     // state of the current cycle
     longint            cycle;
@@ -977,6 +1114,8 @@ package sco_tb_pkg;
     logic              ready;
     logic              lock;
     logic              clear;
+    logic [RUN_W-1:0]  threshold;
+    logic              overrange_clear;
     generation_t       pending;
     lanemap_t          lanemap;
     sco_command        flips[$];
@@ -999,9 +1138,12 @@ package sco_tb_pkg;
       stream = new(directory, tally, capture);
       apb = new(directory, tally, apb_max_wait);
       spare = new(directory, tally);
+      counters = new(directory, tally);
       cycle = -1;
       ready = 1'b1;
       lock = 1'b0;
+      threshold = '0;
+      overrange_clear = 1'b0;
       pending = generation_reset();
       lanemap = lanemap_identity();
     endfunction
@@ -1011,7 +1153,11 @@ package sco_tb_pkg;
         $display("ERROR cannot write %s", capture_path);
         return 1'b0;
       end
-      return reader.open();
+      if (!reader.open()) begin
+        return 1'b0;
+      end
+      counters.enabled = datapath && reader.open_counters();
+      return 1'b1;
     endfunction
 
     function void begin_reset(int cycles);
@@ -1025,7 +1171,8 @@ package sco_tb_pkg;
 
     function bit allowed(sco_command command);
       if (!datapath && command.kind inside {COMMAND_GEN, COMMAND_TWRITE, COMMAND_TREAD,
-          COMMAND_TCLEAR, COMMAND_TVERIFY, COMMAND_TLOCK, COMMAND_FLIP}) begin
+          COMMAND_TCLEAR, COMMAND_TVERIFY, COMMAND_TLOCK, COMMAND_FLIP, COMMAND_STUCK,
+          COMMAND_OCLEAR}) begin
         reader.bad_line("stim.txt", command.line, "line only valid in datapath vectors");
         return 1'b0;
       end
@@ -1047,6 +1194,7 @@ package sco_tb_pkg;
       reset_start = 1'b0;
       frame = '0;
       clear = 1'b0;
+      overrange_clear = 1'b0;
       flips.delete();
       entry = null;
       first_after_reset = 1'b0;
@@ -1105,6 +1253,7 @@ package sco_tb_pkg;
 
     function void add_frame(sco_command command);
       beat_t expected;
+      counters_t expected_counters;
       frame = command.frame;
       if (frame.token) begin
         lanemap = pending.lanemap;
@@ -1123,6 +1272,14 @@ package sco_tb_pkg;
       end
       entry.expected = expected;
       stream.push(entry);
+      if (counters.enabled) begin
+        if (!reader.next_counters(expected_counters)) begin
+          tally.fail($sformatf("%s counters.txt ends before frame %0d (stim.txt:%0d)", directory,
+                               frames, command.line));
+          expected_counters = '0;
+        end
+        counters.push(entry, expected_counters);
+      end
       frames++;
     endfunction
 
@@ -1147,6 +1304,12 @@ package sco_tb_pkg;
         COMMAND_READY: begin
           ready = command.level;
         end
+        COMMAND_STUCK: begin
+          threshold = command.threshold;
+        end
+        COMMAND_OCLEAR: begin
+          overrange_clear = 1'b1;
+        end
         COMMAND_APB: begin
           apb.push(command);
         end
@@ -1162,7 +1325,7 @@ package sco_tb_pkg;
 
     function bit finished();
       return stim_done && reset_remaining == 0 && sync_remaining == 0 && stream.idle()
-          && apb.idle() && spare.idle();
+          && apb.idle() && spare.idle() && counters.idle();
     endfunction
 
     function bit stalled(int unsigned limit);
@@ -1179,13 +1342,17 @@ package sco_tb_pkg;
     function bit summary();
       string extra;
       beat_t unused;
+      counters_t unused_counters;
       if (reader.next_expect(unused)) begin
         tally.fail($sformatf("%s expect.txt has more lines than stim.txt has frames", directory));
       end
+      if (counters.enabled && reader.next_counters(unused_counters)) begin
+        tally.fail($sformatf("%s counters.txt has more lines than stim.txt has frames", directory));
+      end
       reader.close();
       capture.close();
-      $display("%s: %0d frames, %0d compared, %0d resets, first cycle after reset: %0d valid frames, %0d apb accesses",
-               directory, frames, stream.compared, resets, stream.first_frames,
+      $display("%s: %0d frames, %0d compared, %0d counter checks, %0d resets, first cycle after reset: %0d valid frames, %0d apb accesses",
+               directory, frames, stream.compared, counters.compared, resets, stream.first_frames,
                apb.first_accesses);
       tally.summary();
       return tally.failed == 0;

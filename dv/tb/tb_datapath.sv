@@ -174,8 +174,6 @@ module tb_datapath;
     if (!bench.open(capture_path)) begin
       $fatal(1, "cannot open the vectors in %s", directory);
     end
-    stuck_threshold = '0;
-    overrange_clear = 1'b0;
 
     forever begin
       drive_time = $time;
@@ -189,6 +187,8 @@ module tb_datapath;
       tready = bench.ready;
       spare_lock = bench.lock;
       spare_clear = bench.clear;
+      stuck_threshold = bench.threshold;
+      overrange_clear = bench.overrange_clear;
       bench.spare.drive(bench.port_enable(), tbl_req, verify_start);
       if (bench.reset_start) begin
         code_due.delete();
@@ -216,6 +216,11 @@ module tb_datapath;
       check_code_frame(bench.cycle);
       bench.spare.sample(bench.cycle, tbl_ready, tbl_rsp, tbl_refused, spare_status, spare_lock,
                          bench.reset_start);
+
+      // the counters may hold any value until the first edge of the power-on reset
+      if (bench.cycle > 0) begin
+        bench.counters.sample(bench.cycle, stuck, overrange_count);
+      end
 
       if (bench.finished()) begin
         break;

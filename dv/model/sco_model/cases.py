@@ -8,8 +8,8 @@ from .fixed import make_entry
 from .generation import Generation, StimulusError
 from .pipeline import DRAIN, FLIP_GUARD, LOCK_GUARD, Pipeline
 from .plant import BandNoise, Multitone, Plant, dbfs_amplitude, reference_errors
-from .stimulus import (Apb, Flip, Frame, Gen, Ready, Reset, TableClear, TableLock, TableRead,
-                       TableVerify, TableWrite)
+from .stimulus import (Apb, Flip, Frame, Gen, OverrangeClear, Ready, Reset, StuckThreshold, TableClear,
+                       TableLock, TableRead, TableVerify, TableWrite)
 from .tables import WRITER_APB, WRITER_SOLVER
 
 WRITERS = {"solver": WRITER_SOLVER, "apb": WRITER_APB}
@@ -68,6 +68,30 @@ class ConstantCodes:
         return np.full(shape, self.code, dtype=np.int64), np.zeros(shape, dtype=bool)
 
 
+class RunCodes:
+    def __init__(self, build, spec):
+        lanes = build.lanes
+        self.build = build
+        self.lengths = tile(spec["lengths"], lanes).astype(np.int64)
+        self.codes = tile(spec.get("codes", build.mid_code), lanes).astype(np.int64)
+        self.phase = tile(spec.get("phase", 0), lanes).astype(np.int64)
+        if (self.lengths < 1).any() or (self.codes < 0).any() or (self.codes >= build.codes).any():
+            raise StimulusError("run lengths must be positive and codes within the code range")
+
+    def frames(self, first_sample, count):
+        # runs follow the frame number, so they continue across steps and gaps
+        first = first_sample // self.build.lanes
+        index = np.arange(first, first + count, dtype=np.int64)[:, None]
+        run = (index + self.phase) // self.lengths
+
+        # each run boundary flips one code bit, from bit 0 up to the top bit and around again,
+        # so a compare that misses a code bit joins two runs
+        laps, position = np.divmod(run, self.build.code_width)
+        flipped = np.where(laps & 1, self.build.codes - 1, 0) ^ ((1 << position) - 1)
+        codes = self.codes ^ flipped
+        return codes, np.zeros(codes.shape, dtype=bool)
+
+
 class PlantCodes:
     def __init__(self, build, plant, analog, lanemap):
         self.build = build
@@ -122,6 +146,8 @@ class CaseBuilder:
             return RandomCodes(build, spec, self.rng)
         if kind == "constant":
             return ConstantCodes(build, spec)
+        if kind == "runs":
+            return RunCodes(build, spec)
         if kind == "tone":
             if "bin" in spec:
                 frequency = spec["bin"] * SAMPLE_RATE / spec.get("record", 1 << 16)
@@ -231,6 +257,12 @@ class CaseBuilder:
         self.commands.append(Reset(step.get("cycles", 1)))
         for write, address, data in step.get("apb", []):
             self.commands.append(Apb(bool(write), address, data))
+
+    def _step_stuck(self, step):
+        self.commands.append(StuckThreshold(int(step["threshold"])))
+
+    def _step_oclear(self, step):
+        self.commands.append(OverrangeClear())
 
     def _step_apb(self, step):
         self.commands.append(Apb(bool(step.get("write", 0)), step.get("address", 0), step.get("data", 0)))

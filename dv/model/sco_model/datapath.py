@@ -54,9 +54,20 @@ def tuser_word(overrange, parity_error):
     return word
 
 
+RUN_MAX = (1 << 16) - 1
+COUNT_MAX = (1 << 32) - 1
+
+
+def stuck_lanes(run_length, threshold):
+    threshold = np.asarray(threshold, dtype=np.int64)
+    if threshold.ndim:
+        threshold = threshold[:, None]
+    return (threshold != 0) & (np.asarray(run_length) >= threshold)
+
+
 class IngressCounters:
-    RUN_MAX = (1 << 16) - 1
-    COUNT_MAX = (1 << 32) - 1
+    RUN_MAX = RUN_MAX
+    COUNT_MAX = COUNT_MAX
 
     def __init__(self, build, stuck_threshold=0):
         self.build = build
@@ -88,4 +99,4 @@ class IngressCounters:
 
     @property
     def stuck(self):
-        return (self.stuck_threshold != 0) & (self.run_length >= self.stuck_threshold)
+        return stuck_lanes(self.run_length, self.stuck_threshold)

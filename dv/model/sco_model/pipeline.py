@@ -1,10 +1,11 @@
 import numpy as np
 
-from .build import LATENCY
-from .datapath import IngressCounters, fine_samples, offset_gain, skew_correct, tuser_word
+from .build import INGRESS_LATENCY, LATENCY
+from .datapath import (RUN_MAX, IngressCounters, fine_samples, offset_gain, skew_correct, stuck_lanes,
+                       tuser_word)
 from .generation import GenerationSchedule, StimulusError
-from .stimulus import (Apb, Comment, Expected, Flip, Frame, Gen, Ready, Reset, TableClear, TableLock,
-                       TableRead, TableVerify, TableWrite)
+from .stimulus import (Apb, Comment, Expected, ExpectedCounters, Flip, Frame, Gen, OverrangeClear, Ready,
+                       Reset, StuckThreshold, TableClear, TableLock, TableRead, TableVerify, TableWrite)
 from .tables import TablePool
 
 TABLE_GUARD = 32
@@ -13,7 +14,8 @@ FLIP_GUARD = 8
 DRAIN = 40
 SYNC_CYCLES = 2
 
-DATAPATH_ONLY = (Gen, TableWrite, TableRead, TableClear, TableVerify, TableLock, Flip)
+DATAPATH_ONLY = (Gen, TableWrite, TableRead, TableClear, TableVerify, TableLock, Flip, StuckThreshold,
+                 OverrangeClear)
 TABLE_REQUESTS = (TableWrite, TableRead, TableClear, TableVerify)
 
 
@@ -26,6 +28,12 @@ class Pipeline:
         self.schedule = GenerationSchedule(build)
         self.tables = TablePool(build)
         self.ingress = IngressCounters(build, stuck_threshold)
+        self.threshold_changes = [(0, stuck_threshold)]
+        self.clear_next = False
+        self.clear_cycles = set()
+        self.reset_windows = []
+        self.run_history = []
+        self.count_history = []
         self.cycle = 0
         self.ready = True
         self.request = None
@@ -69,6 +77,12 @@ class Pipeline:
             self.flips.append((len(self.frames), command.table, command.entry))
         elif isinstance(command, Ready):
             self.ready = command.ready
+        elif isinstance(command, StuckThreshold):
+            if not 0 <= command.threshold <= RUN_MAX:
+                raise StimulusError(f"stuck threshold {command.threshold} out of range")
+            self.threshold_changes.append((self.cycle, command.threshold))
+        elif isinstance(command, OverrangeClear):
+            self.clear_next = True
         elif isinstance(command, Reset):
             self._reset(command.cycles)
         elif isinstance(command, Apb):
@@ -93,9 +107,16 @@ class Pipeline:
         self._lock()
         self._request()
 
+        # a clear in this cycle removes every earlier frame, and this frame counts a cycle later
+        if self.clear_next:
+            self.ingress.clear_overrange()
+            self.clear_cycles.add(self.cycle)
+            self.clear_next = False
         overrange = np.array([(frame.overrange >> lane) & 1 for lane in range(self.build.lanes)],
                              dtype=np.int64)
         self.ingress.update(frame.valid, frame.codes, overrange)
+        self.run_history.append(self.ingress.run_length.copy())
+        self.count_history.append(self.ingress.overrange_count.copy())
         self.frames.append(frame)
         self.frame_cycle.append(self.cycle)
         self.frame_ready.append(bool(self.ready))
@@ -163,8 +184,10 @@ class Pipeline:
         self.schedule.reset()
         self.tables.reset()
         self.ingress.reset()
+        self.clear_next = False
         self.spare_token_cycle = None
         self.request_cycle = None
+        self.reset_windows.append((self.cycle, self.cycle + cycles + SYNC_CYCLES))
         self.cycle += cycles + SYNC_CYCLES
 
     def sample_frames(self, first, last):
@@ -219,7 +242,29 @@ class Pipeline:
         data = np.where(out_valid[:, None], z, 0)
         self.y = y
         self.z = z
-        return Expected(valid=out_valid, tuser=tuser, data=data, overrun=overrun)
+        return Expected(valid=out_valid, tuser=tuser, data=data, overrun=overrun,
+                        counters=self._counters())
+
+    def _counters(self):
+        # counters as seen two cycles after each frame, all zero where that cycle is in reset
+        lanes = self.build.lanes
+        cycles = np.array(self.frame_cycle, dtype=np.int64)
+        seen = cycles + INGRESS_LATENCY
+        in_reset = np.zeros(len(cycles), dtype=bool)
+        for start, end in self.reset_windows:
+            in_reset |= (seen >= start) & (seen < end)
+        cleared = np.isin(cycles + 1, np.array(sorted(self.clear_cycles), dtype=np.int64))
+
+        change_cycles = np.array([cycle for cycle, _ in self.threshold_changes], dtype=np.int64)
+        change_values = np.array([value for _, value in self.threshold_changes], dtype=np.int64)
+        threshold = change_values[np.searchsorted(change_cycles, seen, side="right") - 1]
+
+        run = np.array(self.run_history, dtype=np.int64).reshape(-1, lanes)
+        count = np.array(self.count_history, dtype=np.int64).reshape(-1, lanes)
+        count[cleared | in_reset] = 0
+        stuck = stuck_lanes(run, threshold)
+        stuck[in_reset] = False
+        return ExpectedCounters(stuck=stuck, count=count)
 
     def _check_flips(self, frame_valid):
         if not self.flips:

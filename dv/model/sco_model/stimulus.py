@@ -117,6 +117,20 @@ class Apb:
 
 
 @dataclass
+class StuckThreshold:
+    threshold: int
+
+    def line(self, build):
+        return f"stuck {self.threshold}"
+
+
+@dataclass
+class OverrangeClear:
+    def line(self, build):
+        return "oclear"
+
+
+@dataclass
 class Comment:
     text: str
 
@@ -130,11 +144,26 @@ class Expected:
     tuser: list
     data: np.ndarray
     overrun: np.ndarray = field(default=None)
+    counters: object = None
 
     def lines(self):
         for index in range(len(self.valid)):
             words = " ".join(f"{int(value) & 0xFFFF:04x}" for value in self.data[index])
             yield f"{int(self.valid[index])} {self.tuser[index]:016x} {words}"
+
+
+@dataclass
+class ExpectedCounters:
+    stuck: np.ndarray
+    count: np.ndarray
+
+    def stuck_words(self):
+        weights = np.left_shift(1, np.arange(self.stuck.shape[1], dtype=np.int64))
+        return (self.stuck.astype(np.int64) * weights).sum(axis=1)
+
+    def lines(self):
+        for word, counts in zip(self.stuck_words(), self.count):
+            yield f"{int(word):08x} " + " ".join(f"{int(value):08x}" for value in counts)
 
 
 def write_stimulus(path, build, commands, header=()):
@@ -151,6 +180,28 @@ def write_expected(path, expected, header=()):
             out.write(f"# {text}\n")
         for line in expected.lines():
             out.write(line + "\n")
+
+
+def write_counters(path, counters, header=()):
+    with open(path, "w") as out:
+        for text in header:
+            out.write(f"# {text}\n")
+        for line in counters.lines():
+            out.write(line + "\n")
+
+
+def read_counters(path, lanes=32):
+    stuck, count = [], []
+    with open(path) as source:
+        for line in source:
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            word = int(fields[0], 16)
+            stuck.append([(word >> lane) & 1 for lane in range(lanes)])
+            count.append([int(value, 16) for value in fields[1:1 + lanes]])
+    return (np.array(stuck, dtype=bool).reshape(-1, lanes),
+            np.array(count, dtype=np.int64).reshape(-1, lanes))
 
 
 def read_expected(path, lanes=32):

@@ -6,7 +6,7 @@ import pytest
 from sco_model.build import LATENCY, Build
 from sco_model.cases import build_case, load_case
 from sco_model.spur import capture_stream, measure
-from sco_model.stimulus import Frame, Gen, Reset, read_expected, read_stimulus
+from sco_model.stimulus import Frame, Gen, Reset, read_counters, read_expected, read_stimulus
 from sco_model.vectors import write_vectors
 
 CASES = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases"
@@ -20,7 +20,8 @@ def case_path(name):
 
 def test_required_cases_exist():
     required = {"top_identity", "top_overrange", "top_overrun", "top_reset_midtraffic", "dp_random_coef",
-                "dp_skew_boundary", "dp_tables", "dp_parity", "dp_bypass", "dp_lanemap", "dp_skew_spur"}
+                "dp_skew_boundary", "dp_tables", "dp_parity", "dp_bypass", "dp_lanemap", "dp_skew_spur",
+                "dp_counters"}
     assert required <= set(NAMES)
 
 
@@ -34,6 +35,9 @@ def test_vector_files(name, build_text, tmp_path):
     valid, tuser, data = read_expected(tmp_path / "expect.txt")
     assert len(frames) == len(valid)
     assert (data == case.expected.data).all() and (valid == case.expected.valid).all()
+    stuck, count = read_counters(tmp_path / "counters.txt")
+    assert (stuck == case.expected.counters.stuck).all() and (count == case.expected.counters.count).all()
+    assert len(stuck) == len(frames)
     assert all(len(line) == 4 + build.lanes for line in frames)
     assert all(not valid[index] for index in range(len(valid) - 40, len(valid)))
     for line in lines:
@@ -45,8 +49,8 @@ def test_vector_files(name, build_text, tmp_path):
             assert len(line) in (5, 6)
     if case.level == "top":
         assert all(line[2] == "0" for line in frames)
-        assert not any(line[0] in ("gen", "twrite", "tread", "tverify", "tclear", "tlock", "flip")
-                       for line in lines)
+        assert not any(line[0] in ("gen", "twrite", "tread", "tverify", "tclear", "tlock", "flip", "stuck",
+                                   "oclear") for line in lines)
     for index, line in enumerate(frames):
         if not valid[index]:
             assert tuser[index] == 0 and not data[index].any()
