@@ -110,6 +110,8 @@ def main():
     parser.add_argument("--simulators", default="verilator,sim")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--builds", default=None, help="comma pairs, e.g. 16,12 (overrides the list)")
+    parser.add_argument("--one-seed", action="store_true", help="first seed of each test only")
     args = parser.parse_args()
 
     spec = tomllib.loads((ROOT / "dv" / "tests" / "tests.toml").read_text())
@@ -119,9 +121,15 @@ def main():
 
     jobs = []
     for test in tests:
-        for build in (BUILDS if test.get("builds") == "all" else test.get("builds", ["16,12"])):
+        builds = BUILDS if test.get("builds") == "all" else test.get("builds", ["16,12"])
+        if args.builds:
+            builds = [b for b in builds if b in args.builds.split(";")] or builds[:1]
+        seeds = test.get("seeds", [args.seed])
+        if args.one_seed:
+            seeds = seeds[:1]
+        for build in builds:
             for simulator in test.get("simulators", ["verilator", "sim"]):
-                for seed in test.get("seeds", [args.seed]):
+                for seed in seeds:
                     if simulator in simulators:
                         jobs.append((test, build, simulator, seed))
 

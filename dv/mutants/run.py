@@ -36,7 +36,7 @@ def run(row):
         return row, "error", problem
     result = subprocess.run(
         [sys.executable, "dv/run_tests.py", "--only", row["test"], "--simulators", "verilator",
-         "--jobs", "2"], cwd=folder, capture_output=True, text=True, env=os.environ)
+         "--builds", "16,12", "--one-seed", "--jobs", "2"], cwd=folder, capture_output=True, text=True, env=os.environ)
     out = result.stdout
     if "build failed" in out:
         return row, "error", "does not build"

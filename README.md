@@ -85,6 +85,7 @@ The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, Python
 | `make elab` | synthesis reads the whole design on every build and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | the proofs in `formal/` (outside CI for now) |
 | `make mutants` | the mutant table of the units whose tests pass |
+| `make synth` | synthesis of `sco_top`, or of `SYNTH_TOP`, at the slow corner (outside CI) |
 
 ## Measured results
 
@@ -93,6 +94,7 @@ The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, Python
 | input-to-output latency | 29 cycles, constant through tokens, bypass, gaps, parity errors, overruns and resets | `make test` (every testbench checks each frame at 29 cycles) |
 | datapath bit-exactness against the model | every output frame equal on all scenarios | `make test` |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
+| synthesis of `sco_datapath` at the ASAP7 slow corner (RVT), tables on `fakeram7_2048x39` | 271,461 cells, 37,862 of them flip-flops; the 2.5 ns clock is met with 22 ps to spare by the synthesis estimate of layout (no placement or routing) | `make synth SYNTH_TOP=sco_datapath` |
 | interleaving spurs with exact coefficients, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −70.1 dBFS (M = 16 and 8), −68.8 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
 
 The requirement's four targets need the calibration loop. Target 3 (latency at
@@ -112,9 +114,11 @@ through commits and faults waits for the calibration units. Targets 1, 2 and
   expected failures), and a scratch measurement of the pattern +4, 0, −4, 0 ps
   at (16, 12) gave −66.8 dBFS at 1.8 GHz. Target 1 relies on the gain loop
   absorbing this term at the tone frequency, which is not measured yet.
-- The stuck and over-range counters of the ingress are not checked by any
-  test yet.
-- Layout (`make pnr`) and the equivalence of netlists were not run.
+- Saturation of the 32-bit over-range counters is checked only in the
+  model's own tests, because a testbench would need 2^32 valid frames.
+- The layout flow (`make pnr`), the equivalence check of netlists and the
+  gate-level test of the synthesized netlist are not set up yet. The timing
+  figure above is the synthesis estimate only.
 - Calibration plan weaknesses found while writing the specification: the
   alias gating has no margin at W = 12; a tone below about −40 dBFS within a
   few kHz of k·fs/M is absorbed as offsets; a dead channel together with a
