@@ -58,6 +58,34 @@ class RandomCodes:
         return codes, overrange
 
 
+class RailCodes:
+    """Both rails, alternating sample by sample, with the phase flipped at random points.
+
+    A flip puts a rail of one sign on every tap of one side of the differentiator and the
+    other sign on the other side, which drives the derivative to its largest values.
+    """
+
+    def __init__(self, build, spec, rng):
+        self.build = build
+        self.rng = rng
+        self.longest = spec.get("longest_run", 24)
+        self.sign = 1
+
+    def frames(self, first_sample, count):
+        lanes = self.build.lanes
+        total = count * lanes
+        signs = np.empty(total, dtype=np.int64)
+        position = 0
+        while position < total:
+            length = int(self.rng.integers(1, self.longest + 1))
+            span = np.arange(position, min(position + length, total))
+            signs[span] = self.sign * np.where((first_sample + span) % 2 == 0, 1, -1)
+            self.sign = -self.sign
+            position += length
+        codes = np.where(signs > 0, self.build.codes - 1, 0).reshape(count, lanes)
+        return codes, np.zeros((count, lanes), dtype=bool)
+
+
 class ConstantCodes:
     def __init__(self, build, spec):
         self.build = build
@@ -146,6 +174,8 @@ class CaseBuilder:
             return RandomCodes(build, spec, self.rng)
         if kind == "constant":
             return ConstantCodes(build, spec)
+        if kind == "rails":
+            return RailCodes(build, spec, self.rng)
         if kind == "runs":
             return RunCodes(build, spec)
         if kind == "tone":
