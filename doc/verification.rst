@@ -707,8 +707,9 @@ testbench, and the coverage run requires each to be hit at least once.
 Coverage
 --------
 
-``make coverage`` runs the whole suite under Verilator with line and branch
-coverage and merges the results. Lines and branches must each reach 90% of the
+Coverage is measured once every unit runs at the top level, and the target
+``make coverage`` does not exist before then. It runs the whole suite under
+Verilator with line and branch coverage and merges the results. Lines and branches must each reach 90% of the
 RTL. Every exclusion is listed with its reason in ``dv/coverage/exclusions``,
 and code under ``ifndef SYNTHESIS`` is not counted. Cover points are read from
 the coverage data file, and an unhit cover point fails the run.
