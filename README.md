@@ -93,6 +93,7 @@ The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, Python
 |---|---|---|
 | input-to-output latency | 29 cycles, constant through tokens, bypass, gaps, parity errors, overruns and resets | `make test` (every testbench checks each frame at 29 cycles) |
 | datapath bit-exactness against the model | every output frame equal on all scenarios | `make test` |
+| mutants of the datapath units (13 of the 30, one line each, drawn with `shuf`) | 13 killed, none survived, none waived | `make mutants` |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
 | synthesis of `sco_datapath` at the ASAP7 slow corner (RVT), tables on `fakeram7_2048x39` | 271,461 cells, 37,862 of them flip-flops; the 2.5 ns clock is met with 22 ps to spare by the synthesis estimate of layout (no placement or routing) | `make synth SYNTH_TOP=sco_datapath` |
 | interleaving spurs with exact coefficients, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −70.1 dBFS (M = 16 and 8), −68.8 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
