@@ -731,7 +731,7 @@ shared across the units as below.
      - Control
      - Data
      - Total
-     - Test that must catch them
+     - Test drawn by default
    * - ingress
      - 1
      - 1
@@ -794,7 +794,9 @@ shared across the units as below.
      -
 
 The rows are kept in ``dv/mutants/mutants.tsv`` with the old text, the new
-text and the test that must catch each. A unit's rows are drawn once, when
+text and the test that catches each, which can differ from the unit's default
+test (``dp_counters`` for the run counter, ``dp_parity`` for the TUSER parity
+flags and ``dp_skew_extreme`` for the widths of the skew passes). A unit's rows are drawn once, when
 its own tests first pass, and are committed before any run. A row leaves the
 table only when it does not build or its line is gone, and later draws only
 add rows. ``make mutants`` applies each enabled row to a copy of the RTL and

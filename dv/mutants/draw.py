@@ -22,11 +22,11 @@ UNITS = {
     "ogain": (["rtl/sco_ogain.sv"], 1, 1, "dp_random_coef"),
     "skew": (["rtl/sco_skew*.sv"], 1, 2, "dp_random_coef"),
     "egress": (["rtl/sco_egress.sv"], 1, 1, "top_overrun"),
-    "stats": (["rtl/sco_stats*.sv"], 1, 2, "stats"),
-    "hist": (["rtl/sco_hist*.sv"], 1, 2, "hist"),
-    "solver": (["rtl/sco_solver*.sv"], 1, 3, "solver"),
-    "coef": (["rtl/sco_coef*.sv"], 2, 2, "coef"),
-    "health": (["rtl/sco_health*.sv"], 2, 0, "top_health"),
+    "stats": (["rtl/sco_stats*.sv"], 1, 2, "stats_exact"),
+    "hist": (["rtl/sco_hist*.sv"], 1, 2, "hist_run"),
+    "solver": (["rtl/sco_solver*.sv"], 1, 3, "solver_exact"),
+    "coef": (["rtl/sco_coef*.sv"], 2, 2, "decision_rows"),
+    "health": (["rtl/sco_health*.sv"], 2, 0, "health_verdicts"),
     "regs": (["rtl/sco_regs*.sv"], 1, 0, "top_regs"),
 }
 
