@@ -44,7 +44,7 @@ def run(command, log, env=None, timeout=1800):
 
 
 def verilator_build(test, build, jobs):
-    obj = BUILD / f"obj_{test['top']}_{tag(build)}"
+    obj = BUILD / f"obj_{pathlib.Path(test['flists'][-1]).stem}_{tag(build)}"
     binary = obj / test["top"]
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-O2",
