@@ -156,7 +156,123 @@ module sco_ram_1r1w #(
       assign rdata_o = read_data[WIDTH-1:0];
     end
 
+`ifndef SYNTHESIS
+    // test access, simulation only
+    localparam int unsigned MACROS = BANKS * SLICES;
+
+    // A generate scope takes only a constant index, so each macro hands the call on to the next
+    // one until the index matches. Macro b * SLICES + s is slice s of bank b. Every path starts
+    // at g_macros because Verilator 5.052 crashes on a relative one from these functions.
+    for (genvar m = 0; m < MACROS; m++) begin : g_test_macro
+      if (m + 1 < MACROS) begin : g_link
+        function automatic logic [MACRO_WIDTH-1:0] peek_macro(int unsigned index,
+                                                              logic [MACRO_ADDR_W-1:0] address);
+          if (index == m) begin
+            return g_macros.g_bank[m/SLICES].g_slice[m%SLICES].u_macro.peek(address);
+          end
+          return g_macros.g_test_macro[m+1].g_link.peek_macro(index, address);
+        endfunction
+
+        function automatic void poke_macro(int unsigned index, logic [MACRO_ADDR_W-1:0] address,
+                                           logic [MACRO_WIDTH-1:0] value);
+          if (index == m) begin
+            g_macros.g_bank[m/SLICES].g_slice[m%SLICES].u_macro.poke(address, value);
+          end else begin
+            g_macros.g_test_macro[m+1].g_link.poke_macro(index, address, value);
+          end
+        endfunction
+      end else begin : g_link
+        function automatic logic [MACRO_WIDTH-1:0] peek_macro(int unsigned index,
+                                                              logic [MACRO_ADDR_W-1:0] address);
+          if (index == m) begin
+            return g_macros.g_bank[m/SLICES].g_slice[m%SLICES].u_macro.peek(address);
+          end
+          return 'x;
+        endfunction
+
+        function automatic void poke_macro(int unsigned index, logic [MACRO_ADDR_W-1:0] address,
+                                           logic [MACRO_WIDTH-1:0] value);
+          if (index == m) begin
+            g_macros.g_bank[m/SLICES].g_slice[m%SLICES].u_macro.poke(address, value);
+          end
+        endfunction
+      end
+    end
+
+    // word position, bank and row of an address, as in the address split above
+    function automatic int unsigned word_position(logic [ADDR_W-1:0] addr);
+      return 32'(addr) & (PACK - 1);
+    endfunction
+
+    function automatic int unsigned first_macro(logic [ADDR_W-1:0] addr);
+      return (32'(addr) >> (PACK_SHIFT + MACRO_ADDR_W)) * SLICES;
+    endfunction
+
+    function automatic logic [MACRO_ADDR_W-1:0] macro_row(logic [ADDR_W-1:0] addr);
+      return MACRO_ADDR_W'(32'(addr) >> PACK_SHIFT);
+    endfunction
+
+    function automatic logic [ROW_W-1:0] read_macros(logic [ADDR_W-1:0] addr);
+      logic [ROW_W-1:0] data;
+      for (int unsigned s = 0; s < SLICES; s++) begin
+        data[s*MACRO_WIDTH+:MACRO_WIDTH] =
+            g_macros.g_test_macro[0].g_link.peek_macro(first_macro(addr) + s, macro_row(addr));
+      end
+      return data;
+    endfunction
+
+    function automatic void write_macros(logic [ADDR_W-1:0] addr, logic [ROW_W-1:0] data);
+      for (int unsigned s = 0; s < SLICES; s++) begin
+        g_macros.g_test_macro[0].g_link.poke_macro(first_macro(addr) + s, macro_row(addr),
+                                                   data[s*MACRO_WIDTH+:MACRO_WIDTH]);
+      end
+    endfunction
+
+    function automatic logic [WIDTH-1:0] read_word(logic [ADDR_W-1:0] addr);
+      logic [ROW_W-1:0] data;
+      data = read_macros(addr);
+      return data[word_position(addr)*WIDTH+:WIDTH];
+    endfunction
+
+    // the other words and the padding bits of the macro row are kept
+    function automatic void write_word(logic [ADDR_W-1:0] addr, logic [WIDTH-1:0] value);
+      logic [ROW_W-1:0] data;
+      data = read_macros(addr);
+      data[word_position(addr)*WIDTH+:WIDTH] = value;
+      write_macros(addr, data);
+    endfunction
+`endif
+
   end
+
+`ifndef SYNTHESIS
+  // test access, simulation only
+  if (DEPTH * WIDTH <= REG_MAX_BITS) begin : g_test
+    function automatic logic [WIDTH-1:0] read_word(logic [ADDR_W-1:0] addr);
+      return g_flops.mem_q[addr];
+    endfunction
+
+    function automatic void write_word(logic [ADDR_W-1:0] addr, logic [WIDTH-1:0] value);
+      g_flops.mem_q[addr] = value;
+    endfunction
+  end else begin : g_test
+    function automatic logic [WIDTH-1:0] read_word(logic [ADDR_W-1:0] addr);
+      return g_macros.read_word(addr);
+    endfunction
+
+    function automatic void write_word(logic [ADDR_W-1:0] addr, logic [WIDTH-1:0] value);
+      g_macros.write_word(addr, value);
+    endfunction
+  end
+
+  function automatic logic [WIDTH-1:0] peek(logic [ADDR_W-1:0] addr);
+    return g_test.read_word(addr);
+  endfunction
+
+  function automatic void poke(logic [ADDR_W-1:0] addr, logic [WIDTH-1:0] value);
+    g_test.write_word(addr, value);
+  endfunction
+`endif
 
   `SCO_ASSERT(read_known_a, re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)
   `SCO_ASSERT(write_known_a, we_i |-> !$isunknown(waddr_i), clk_i, 1'b1)

@@ -22,6 +22,16 @@ module fakeram7_2048x39 (
     end
   end
 
+`ifndef SYNTHESIS
+  function automatic logic [38:0] peek(logic [10:0] addr);
+    return mem_q[addr];
+  endfunction
+
+  function automatic void poke(logic [10:0] addr, logic [38:0] value);
+    mem_q[addr] = value;
+  endfunction
+`endif
+
   `SCO_ASSERT(access_known_a, ce_in |-> !$isunknown({we_in, addr_in}), clk, 1'b1)
 
 endmodule

@@ -28,6 +28,16 @@ module fakeregfile_128x64 (
     end
   end
 
+`ifndef SYNTHESIS
+  function automatic logic [63:0] peek(logic [6:0] addr);
+    return mem_q[addr];
+  endfunction
+
+  function automatic void poke(logic [6:0] addr, logic [63:0] value);
+    mem_q[addr] = value;
+  endfunction
+`endif
+
   `SCO_ASSERT(read_known_a, ren_in |-> !$isunknown(raddr_in), rclk, 1'b1)
   `SCO_ASSERT(write_known_a, wen_in |-> !$isunknown({waddr_in, wmask_in}), wclk, 1'b1)
 
