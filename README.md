@@ -54,7 +54,8 @@ Built and tested:
   when the token frame arrives.
 - RAM wrappers with behavioral models and an ASAP7 mapping onto
   `fakeram7_2048x39` and `fakeregfile_128x64`, with the project's own models
-  of those macros, and a reset synchronizer.
+  of those macros, and a reset synchronizer. The table and parity scenarios
+  also run on the mapped wrappers.
 
 The parameters are the interleave factor (4, 8 or 16) and the resolution (10,
 12 or 14 bits), set by the macros `SCO_NUM_CHANNELS` and `SCO_CODE_WIDTH`. The
