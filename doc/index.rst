@@ -13,6 +13,7 @@ residual spread worse is rolled back by the block itself.
 
    datapath
    calibration
+   core
    estimators
    health
    interface

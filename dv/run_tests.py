@@ -11,7 +11,7 @@ import sys
 import tomllib
 
 ROOT = pathlib.Path.cwd()
-BUILD = ROOT / "build" / "test"
+BUILD = pathlib.Path(os.environ.get("SCO_BUILD_DIR", ROOT / "build" / "test")).resolve()
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 BUILDS = ["16,12", "8,12", "4,12", "16,10", "16,14", "4,10"]
 

@@ -270,6 +270,190 @@ package sco_pkg;
     logic [WINDOW_INDEX_W-1:0] window;
   } log_entry_t;
 
+  // calibration period, as seen at the statistics tap
+  localparam int unsigned WINDOW_LOG2_MIN = 10;
+  localparam int unsigned WINDOW_LOG2_MAX = 18;
+  localparam int unsigned COUNT_FRAME_W = WINDOW_LOG2_MAX;
+  localparam int unsigned SNAP_READY_CYCLE = 128;
+  localparam int unsigned SNAP_READ_LATENCY = 2;
+  localparam int unsigned VERDICT_BUDGET = 1024;
+  localparam int unsigned METRIC_BUDGET = 1024;
+  localparam int unsigned WINDOW_PROGRAM_START = 128;
+  localparam int unsigned WINDOW_PROGRAM_END = SOLVE_FRAMES - CHUNK_CYCLES;
+  localparam int unsigned LIMITS_START = SOLVE_FRAMES - CHUNK_CYCLES;
+  localparam int unsigned SW_TOKEN_GUARD = DATAPATH_LATENCY;
+
+  typedef enum logic [2:0] {
+    PHASE_TRANSIT = 3'd0,
+    PHASE_WAIT    = 3'd1,
+    PHASE_SETTLE  = 3'd2,
+    PHASE_ACCUM   = 3'd3,
+    PHASE_SOLVE   = 3'd4
+  } phase_e;
+
+  typedef struct packed {
+    phase_e                    phase;
+    logic [COUNT_FRAME_W-1:0]  count;
+    logic                      settle0;
+    logic                      half_last;
+    logic                      window_last;
+    logic                      decision;
+    logic [4:0]                window_log2;
+    logic [WINDOW_INDEX_W-1:0] window_index;
+  } period_t;
+
+  // calibration configuration
+  typedef struct packed {
+    logic [3:0]  kind_en;
+    logic [4:0]  window_log2;
+    logic [2:0]  mu_shift_max;
+    logic [15:0] offset_limit;
+    logic [15:0] offset_step;
+    logic [15:0] gain_limit;
+    logic [15:0] gain_step;
+    logic [14:0] skew_limit;
+    logic [14:0] skew_step;
+    logic [15:0] plaus_offset;
+    logic [15:0] plaus_gain;
+    logic [15:0] plaus_skew;
+    logic [7:0]  half_k;
+    logic [7:0]  var_k;
+    logic [15:0] noise_cap;
+    logic [9:0]  oob_ratio;
+    logic [4:0]  clip_shift;
+    logic [15:0] silent_limit;
+    logic [15:0] stuck_threshold;
+    logic [3:0]  dead_shift;
+    logic [3:0]  metric_margin;
+    logic [15:0] metric_floor;
+    logic [3:0]  fault_rollbacks;
+    logic [3:0]  fault_bounds;
+    logic [4:0]  run_log2;
+    logic [15:0] exc_min;
+    logic [15:0] ens_min;
+    logic [2:0]  smooth_shift;
+    logic [14:0] distinct_min;
+    logic [4:0]  rail_shift;
+  } cal_cfg_t;
+
+  typedef struct packed {
+    logic    adapt_en;
+    bypass_t bypass;
+  } ctrl_t;
+
+  // statistics snapshot readers, highest priority first
+  typedef enum logic [1:0] {
+    READER_HEALTH = 2'd0,
+    READER_COEF   = 2'd1,
+    READER_SOLVER = 2'd2,
+    READER_SW     = 2'd3
+  } reader_e;
+
+  localparam int unsigned NUM_READERS = 4;
+
+  // coefficient kinds
+  typedef enum logic [1:0] {
+    KIND_OFFSET = 2'd0,
+    KIND_GAIN   = 2'd1,
+    KIND_SKEW   = 2'd2,
+    KIND_TABLE  = 2'd3
+  } kind_e;
+
+  localparam int unsigned NUM_COEF_KINDS = 3;
+  localparam int unsigned RESID_W = 52;
+
+  typedef logic signed [RESID_W-1:0] resid_t;
+  typedef resid_t [NUM_CHANNELS-1:0] resid_vec_t;
+
+  // window program result, stable from done to the decision point
+  typedef struct packed {
+    logic                                        done;
+    logic [NUM_COEF_KINDS-1:0]                   held;
+    resid_vec_t [NUM_COEF_KINDS-1:0]             resid;
+  } proposal_t;
+
+  // window verdict, stable from done to the decision point
+  typedef struct packed {
+    logic      done;
+    logic      valid;
+    log_code_e reason;
+    chan_t     chan;
+  } verdict_t;
+
+  // decision taken at a decision point or by a software token
+  typedef enum logic [2:0] {
+    ACTION_NONE     = 3'd0,
+    ACTION_COMMIT   = 3'd1,
+    ACTION_TABLE    = 3'd2,
+    ACTION_ROLLBACK = 3'd3,
+    ACTION_RETIRE   = 3'd4,
+    ACTION_SOFTWARE = 3'd5
+  } action_e;
+
+  // events of the coefficient unit, one cycle, logged by the health unit
+  typedef struct packed {
+    logic                      decision;
+    logic [3:0]                row;
+    action_e                   action;
+    logic                      token;
+    logic                      token_sw;
+    logic                      confirm;
+    logic [NUM_COEF_KINDS-1:0] kind_hold;
+    logic [NUM_COEF_KINDS-1:0] bound_hit;
+    logic                      rollback;
+    log_code_e                 rollback_code;
+    chan_t                     rollback_chan;
+    logic [NUM_CHANNELS-1:0]   retire;
+    logic                      fault_rollbacks;
+    logic                      fault_bound;
+    logic [1:0]                fault_bound_kind;
+  } coef_event_t;
+
+  // fault bits
+  localparam int unsigned NUM_FAULTS = 6;
+  localparam int unsigned FAULT_ROLLBACKS = 0;
+  localparam int unsigned FAULT_BOUND = 1;
+  localparam int unsigned FAULT_ARITHMETIC = 2;
+  localparam int unsigned FAULT_VERIFY = 3;
+  localparam int unsigned FAULT_EXCLUSION = 4;
+  localparam int unsigned FAULT_OVERRUN = 5;
+
+  typedef struct packed {
+    logic      valid;
+    log_code_e code;
+    chan_t     chan;
+  } log_event_t;
+
+  // software requests that travel by token
+  typedef struct packed {
+    logic     map_apply;
+    lanemap_t map;
+    logic     commit;
+    logic     spare_commit;
+    chan_t    spare_chan;
+  } sw_req_t;
+
+  typedef struct packed {
+    logic  valid;
+    kind_e kind;
+    chan_t chan;
+    logic [31:0] value;
+  } shadow_wr_t;
+
+  typedef struct packed {
+    phase_e                    phase;
+    logic [WINDOW_INDEX_W-1:0] window_index;
+    logic                      running;
+    logic                      frozen;
+    logic                      check_pending;
+    logic                      token_flight;
+    logic                      token_wait;
+    logic                      solver_busy;
+    logic [NUM_FAULTS-1:0]     fault;
+    logic [NUM_CHANNELS-1:0]   excluded;
+    logic [NUM_CHANNELS-1:0]   included_slots;
+  } core_status_t;
+
   // reset values
   function automatic lanemap_t lanemap_identity();
     lanemap_t map;
@@ -306,6 +490,41 @@ package sco_pkg;
     end
     gen.bypass = '0;
     return gen;
+  endfunction
+
+  function automatic cal_cfg_t cal_cfg_reset();
+    cal_cfg_t cfg;
+    cfg.kind_en         = 4'hf;
+    cfg.window_log2     = 5'd16;
+    cfg.mu_shift_max    = 3'd4;
+    cfg.offset_limit    = 16'd512;
+    cfg.offset_step     = 16'd256;
+    cfg.gain_limit      = 16'd8192;
+    cfg.gain_step       = 16'd4096;
+    cfg.skew_limit      = 15'd8192;
+    cfg.skew_step       = 15'd4096;
+    cfg.plaus_offset    = 16'd256;
+    cfg.plaus_gain      = 16'd8192;
+    cfg.plaus_skew      = 16'd6554;
+    cfg.half_k          = 8'd48;
+    cfg.var_k           = 8'd8;
+    cfg.noise_cap       = 16'd1024;
+    cfg.oob_ratio       = 10'd256;
+    cfg.clip_shift      = 5'd12;
+    cfg.silent_limit    = 16'd4096;
+    cfg.stuck_threshold = 16'd1024;
+    cfg.dead_shift      = 4'd6;
+    cfg.metric_margin   = 4'd3;
+    cfg.metric_floor    = 16'd256;
+    cfg.fault_rollbacks = 4'd4;
+    cfg.fault_bounds    = 4'd4;
+    cfg.run_log2        = 5'(CODE_WIDTH + 8);
+    cfg.exc_min         = 16'd64;
+    cfg.ens_min         = 16'd8;
+    cfg.smooth_shift    = 3'd2;
+    cfg.distinct_min    = 15'(1 << (CODE_WIDTH - 1));
+    cfg.rail_shift      = 5'd6;
+    return cfg;
   endfunction
 
   function automatic logic entry_parity(delta_t delta);

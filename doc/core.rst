@@ -1,0 +1,499 @@
+Calibration core
+================
+
+``sco_core`` holds the datapath and the calibration units. Its ports carry
+the configuration, the software requests and the status that the register
+file maps onto the APB registers, and ``sco_top`` instantiates it behind the
+reset synchronizer. This page gives the units' interfaces and the cycle rules
+that the reference model shares with the RTL. The rules of calibration
+themselves are in :doc:`calibration`, :doc:`estimators` and :doc:`health`.
+
+.. code-block:: text
+
+              code frame                              sample frame (tap)
+   adc ──► sco_datapath ─────────────────────────────────────┬──────────► m_axis
+              ▲   token, pending generation                  ▼
+              │                                   sco_period ──► period_t to every unit
+              │                                       │
+          sco_coef ◄── proposal ── sco_solver ◄───────┤
+              ▲  ▲                     ▲              ▼
+              │  └── verdict ── sco_health ◄── snapshot port ── sco_stats
+              └──── metric reads ─────────────────────┘
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Work
+   * - ``sco_period``
+     - the period sequencer at the statistics tap and the configuration in
+       effect
+   * - ``sco_stats``
+     - the window sums, taper, block variation, snapshots and the snapshot
+       read port
+   * - ``sco_solver``
+     - the window program on the snapshots, which gives the proposal and the
+       gating of each kind
+   * - ``sco_coef``
+     - banks, limits, metric, decision points, checks, rollbacks, software
+       requests and the generation token
+   * - ``sco_health``
+     - window verdict, included slots, fault bits and freeze, and the order of
+       log entries
+
+Period sequencer
+----------------
+
+``sco_period`` follows the frames at the statistics tap (``sample_frame_o``
+of the datapath) and presents ``period_t`` for the frame at the tap in the
+same cycle. Its phases are those of :doc:`calibration`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value for the frame at the tap in this cycle
+   * - ``phase``
+     - ``PHASE_TRANSIT``, ``PHASE_WAIT``, ``PHASE_SETTLE``, ``PHASE_ACCUM``
+       or ``PHASE_SOLVE``
+   * - ``count``
+     - 0 to 26 in transit, 0 or 1 in settle, the accumulation frame index
+       0 to 2^W − 1, or the solve slot cycle 0 to 4095. Zero while waiting
+   * - ``settle0``
+     - this frame is settle 0
+   * - ``half_last``
+     - last frame of the first half (accumulation frame 2^(W−1) − 1)
+   * - ``window_last``
+     - last accumulation frame
+   * - ``decision``
+     - decision point (solve slot cycle 4095)
+   * - ``window_log2``
+     - W of this period
+   * - ``window_index``
+     - windows ended since reset, modulo 2^16. It increments in the cycle
+       after ``window_last``, so the solve slot sees the window it judges
+       counted
+
+After reset the phase is ``PHASE_WAIT``. While waiting, the first cycle whose
+tap frame is valid is settle 0, and ``period_t`` shows it in that same cycle
+(phase ``PHASE_SETTLE``, count 0). Settle 1 follows in the next cycle, then
+2^W accumulation frames, the 4096 cycles of the solve slot and 27 cycles of
+transit, whatever the validity of their frames, and then the sequencer waits
+again.
+
+The configuration in effect (``cfg_o``) is loaded from ``cfg_i`` at the edge
+that ends the first cycle after reset and at the edge that ends every
+decision point, and holds the reset values of :doc:`calibration` until the
+first load. ``window_log2`` of ``period_t`` is its ``WINDOW_LOG2``. The
+exception is ``STUCK_THRESHOLD``, which the datapath takes from ``cfg_i``
+directly.
+
+Solve slot schedule
+-------------------
+
+All times are solve slot cycles, counted by ``period_t.count``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Event
+   * - 0 to 127
+     - the statistics finish the full snapshot and its flags. No unit reads
+       the snapshot before cycle 128
+   * - 128
+     - the health unit, the coefficient unit's metric and the window program
+       start reading. The window program starts when adaptation runs in this
+       cycle
+   * - by 1023
+     - the verdict (``verdict_t.done``) and the metric are ready
+   * - by 3583
+     - the window program is done (``proposal_t.done``)
+   * - 3584 to 4094
+     - the coefficient unit limits the proposal, with the acquisition counts
+       as they stand in cycle 3584
+   * - 4095
+     - decision point
+
+The half and full snapshots stay unchanged from cycle 128 to the decision
+point. The half snapshot is complete within 128 cycles of the last frame of
+the first half.
+
+Snapshot read port
+------------------
+
+``sco_stats`` has one read port for four readers, in priority order health,
+coefficient unit, solver and software (``reader_e``). A reader holds its
+``stats_req_t`` valid until ``snap_gnt_o`` grants it, and the response
+(``stats_rsp_t``, shared by all readers) is valid exactly two cycles after
+the grant cycle. One request is granted per cycle. A snapshot that has not
+been taken since reset reads zero. The software reader may read at any time
+and sees the snapshot as it is in the cycle of its grant.
+
+Decision points
+---------------
+
+The coefficient unit takes the decision of decision point *d* from what it
+sees in cycle *d* − 1 and earlier, and registers the outcome at the edge that
+ends cycle *d* − 1. The token, with its pending generation, is presented to
+the datapath in cycle *d*, which makes the token frame the frame presented in
+cycle *d*. It reaches the statistics tap in cycle *d* + 28, right after the 27
+transit cycles. The banks, the check state and the counts show the outcome
+from cycle *d* on, and ``coef_event_t`` pulses for one cycle in cycle *d*.
+
+A parity event (``parity_chan_o``) in cycle *t* requests a retire at the first
+decision point *d* with *t* ≤ *d* − 1. The verdict, the proposal, the metric
+and freeze are taken as they are in cycle *d* − 1.
+
+These rules settle what :doc:`calibration` leaves to the implementation:
+
+* The held state of each kind is updated at every decision point whose
+  window is valid and whose window program is done. A kind is held when it is
+  enabled in ``KIND_EN`` and its gating failed. A kind that goes from not held
+  to held raises ``kind_hold`` of ``coef_event_t``. The held state resets to
+  not held.
+* The limits of a kind count at every decision point that evaluates rows 8
+  and 9, directly or after row 5, for every kind that is enabled and not held.
+  A kind that finds no fitting *h* raises ``bound_hit`` and increments its
+  bound hit count, and a kind that fits clears it. When a count becomes equal
+  to ``FAULT_BOUNDS``, ``fault_bound`` is raised with the lowest such kind.
+  Counts saturate at 15.
+* The consecutive rollback count saturates at 15, and ``fault_rollbacks`` is
+  raised when it becomes equal to ``FAULT_ROLLBACKS``.
+* An acquisition count increments when a solver commit whose update changed
+  the kind (a non-zero Δ for at least one channel) is confirmed. Counts clear
+  at reset and in every cycle in which adaptation starts to run.
+* A rollback token carries the last-good bank and the last-good table map,
+  with the lane map and bypass bits of the newest token.
+* ``row`` of ``coef_event_t`` is the row taken (1 to 10), and for row 5 it is
+  the row taken after the confirmation (7 to 10). ``confirm`` marks a
+  confirmation, by row 5 or when a software commit is confirmed at its token.
+
+Software tokens
+---------------
+
+A software change waits in ``sw_req_i`` (a lane map apply, a shadow commit or
+a spare commit) or as a difference between the bypass bits of ``ctrl_i`` and
+those of the newest token. The coefficient unit issues a software token in
+the first cycle *t* in which a change waits, no token issued in cycles
+*t* − 29 to *t* − 1, and no decision point falls in cycles *t* to *t* + 29 (the
+sequencer is not in the solve slot at cycle 4066 or later). The decision to
+issue is registered at the edge that ends cycle *t* − 1. The token carries the
+bypass bits of ``ctrl_i`` in cycle *t* − 1 and every request waiting then, and
+``sw_taken_o`` pulses in cycle *t*, after which the register file clears the
+requests it carried. A shadow or spare commit request that waits while
+adaptation starts to run or freeze is asserted is cancelled instead,
+``sw_cancel_o`` pulses, and the request is not carried.
+
+A shadow commit takes the limits of :doc:`calibration` with F = 0 and
+u = 0 for every kind on the residual shadow − active, and a spare commit swaps
+the spare set with the set of ``spare_chan``. The check that follows uses the
+baseline rule of :doc:`calibration`. While a spare commit request waits, the
+coefficient unit holds the spare lock.
+
+Log order
+---------
+
+The health unit writes the log entries (``log_o``, one per cycle). It keeps a
+pending bit for every event of the event table of :doc:`health` (for the
+retires one per channel, for the kinds one per kind) and in each cycle writes
+the first pending entry in the order of that table, so events that occur
+together are written in consecutive cycles. An event that arrives while its
+pending bit is still set is lost. The window index of an entry is the one in
+the cycle it is written. The window entry of a decision point is raised in
+cycle *d*, together with the events of the coefficient unit.
+
+Health
+------
+
+The verdict is computed from the full snapshot and from the events seen at
+the tap during the period. The reasons that depend on the exclusion mask's
+changes (5) and on the dead-channel test (11 and 12) come with the exclusion
+logic. A software token frame that reaches the tap after the verdict is done
+and before the decision point turns it into reason 2. The verdict in cycle
+*d* − 1 is final.
+
+The bypass reason uses the bypass bits of the newest token as they are at
+settle 0. A token that changes them later within the window is itself a
+reason 2.
+
+``FAULT`` holds one bit per fault. A fault event in cycle *t* sets its bit
+at the edge that ends cycle *t*, and freeze (``frozen`` of
+``core_status_t``) is the OR of the bits, so freeze follows within one
+cycle. ``fault_clear_i`` clears the bits it has set at the same edge, and a
+bit set by an event at that edge stays set. The overrun fault is raised in
+the cycle in which ``overrun_o`` rises.
+
+Adaptation runs while ``ADAPT_EN`` is set, no bypass bit of ``ctrl_i`` is set
+and freeze is not asserted.
+
+Ports
+-----
+
+.. list-table:: ``sco_core``
+   :header-rows: 1
+   :widths: 24 6 22 48
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - frame clock, synchronized reset
+   * - ``adc_valid_i``, ``adc_code_i``, ``adc_ovr_i``
+     - in
+     -
+     - converter frame, as at ``sco_top``
+   * - ``m_axis_*``
+     -
+     -
+     - stream, as at ``sco_top``
+   * - ``cfg_i``
+     - in
+     - ``cal_cfg_t``
+     - configuration registers
+   * - ``ctrl_i``
+     - in
+     - ``ctrl_t``
+     - ``CTRL``: adaptation enable and bypass bits
+   * - ``sw_req_i``
+     - in
+     - ``sw_req_t``
+     - software changes waiting for a token
+   * - ``sw_taken_o``, ``sw_cancel_o``
+     - out
+     - logic
+     - the waiting requests were carried by a token, or cancelled
+   * - ``shadow_wr_i``
+     - in
+     - ``shadow_wr_t``
+     - write of one shadow entry (value in the low bits, as in
+       ``COEF_OFFSET``, ``COEF_GAIN`` and ``COEF_SKEW``)
+   * - ``fault_clear_i``
+     - in
+     - ``logic [6]``
+     - clear ``FAULT`` bits
+   * - ``overrange_clear_i``
+     - in
+     - logic
+     - clear the over-range counters
+   * - ``snap_req_i``, ``snap_gnt_o``, ``snap_rsp_o``
+     -
+     - ``stats_req_t``, logic, ``stats_rsp_t``
+     - software reader of the snapshot port
+   * - ``tbl_*``, ``spare_clear_i``, ``verify_start_i``, ``spare_status_o``
+     -
+     -
+     - software side of the spare port, as at ``sco_datapath``
+   * - ``stuck_o``, ``overrange_count_o``, ``parity_chan_o``, ``overrun_o``
+     - out
+     -
+     - as at ``sco_datapath``
+   * - ``status_o``
+     - out
+     - ``core_status_t``
+     - phase, window index, running, frozen, check pending, token flags,
+       faults, exclusion mask and included slots
+   * - ``generation_o``
+     - out
+     - ``generation_t``
+     - generation of the newest token
+   * - ``shadow_o``, ``active_o``, ``lastgood_o``
+     - out
+     - ``coef_bank_t``
+     - the three banks
+   * - ``token_o``
+     - out
+     - logic
+     - a token is presented to the datapath in this cycle
+   * - ``verdict_o``
+     - out
+     - ``verdict_t``
+     - verdict of the current solve slot
+   * - ``event_o``
+     - out
+     - ``coef_event_t``
+     - decision and token events
+   * - ``log_o``
+     - out
+     - ``log_event_t``
+     - log entry written in this cycle
+
+.. list-table:: unit ports (clock and reset omitted)
+   :header-rows: 1
+   :widths: 14 26 6 22 32
+
+   * - Unit
+     - Port
+     - Dir
+     - Type
+     - Meaning
+   * - period
+     - ``tap_valid_i``
+     - in
+     - logic
+     - valid bit of the frame at the tap
+   * -
+     - ``cfg_i``, ``cfg_o``
+     -
+     - ``cal_cfg_t``
+     - configuration written and in effect
+   * -
+     - ``period_o``
+     - out
+     - ``period_t``
+     - period of the tap frame
+   * - stats
+     - ``frame_i``
+     - in
+     - ``sample_frame_t``
+     - frame at the tap
+   * -
+     - ``period_i``, ``cfg_i``
+     - in
+     -
+     - period and configuration in effect
+   * -
+     - ``included_i``
+     - in
+     - ``logic [M]``
+     - included slots, as at settle 0
+   * -
+     - ``snap_req_i``, ``snap_gnt_o``
+     -
+     - ``stats_req_t [4]``, ``logic [4]``
+     - readers in ``reader_e`` order
+   * -
+     - ``snap_rsp_o``
+     - out
+     - ``stats_rsp_t``
+     - response, two cycles after the grant
+   * - solver
+     - ``period_i``, ``cfg_i``, ``included_i``
+     - in
+     -
+     - as above
+   * -
+     - ``running_i``
+     - in
+     - logic
+     - adaptation runs. Its fall aborts the program
+   * -
+     - ``lanemap_i``, ``gain_i``
+     - in
+     - ``lanemap_t``, ``coef_bank_t``
+     - newest lane map and active gains
+   * -
+     - ``snap_req_o``, ``snap_gnt_i``, ``snap_rsp_i``
+     -
+     -
+     - snapshot reader
+   * -
+     - ``proposal_o``
+     - out
+     - ``proposal_t``
+     - residuals by channel and held kinds. ``done`` clears at the decision
+       point
+   * -
+     - ``busy_o``, ``arith_fault_o``
+     - out
+     - logic
+     - program running, arithmetic fault event
+   * - coef
+     - ``period_i``, ``cfg_i``, ``ctrl_i``, ``running_i``, ``frozen_i``
+     - in
+     -
+     - as above
+   * -
+     - ``included_i``, ``excluded_i``
+     - in
+     - ``logic [M]``
+     - included slots and excluded channels
+   * -
+     - ``proposal_i``, ``verdict_i``
+     - in
+     -
+     - from the solver and the health unit
+   * -
+     - ``parity_chan_i``
+     - in
+     - ``logic [M]``
+     - retire requests
+   * -
+     - ``sw_req_i``, ``shadow_wr_i``, ``sw_taken_o``, ``sw_cancel_o``
+     -
+     -
+     - software requests
+   * -
+     - ``snap_req_o``, ``snap_gnt_i``, ``snap_rsp_i``
+     -
+     -
+     - snapshot reader for the metric
+   * -
+     - ``token_o``, ``pending_o``
+     - out
+     - logic, ``generation_t``
+     - to the datapath. ``pending_o`` is the newest generation
+   * -
+     - ``spare_lock_o``
+     - out
+     - logic
+     - spare lock
+   * -
+     - ``shadow_o``, ``active_o``, ``lastgood_o``
+     - out
+     - ``coef_bank_t``
+     - banks
+   * -
+     - ``event_o``, ``check_pending_o``, ``token_flight_o``, ``token_wait_o``
+     - out
+     -
+     - events and status
+   * - health
+     - ``period_i``, ``cfg_i``, ``frame_i``
+     - in
+     -
+     - as above
+   * -
+     - ``bypass_i``
+     - in
+     - ``bypass_t``
+     - bypass bits of the newest token
+   * -
+     - ``event_i``, ``arith_fault_i``, ``overrun_i``
+     - in
+     -
+     - events of the coefficient unit, the solver and the egress
+   * -
+     - ``fault_clear_i``
+     - in
+     - ``logic [6]``
+     - clear ``FAULT`` bits
+   * -
+     - ``snap_req_o``, ``snap_gnt_i``, ``snap_rsp_i``
+     -
+     -
+     - snapshot reader
+   * -
+     - ``verdict_o``
+     - out
+     - ``verdict_t``
+     - verdict, ``done`` clears at the decision point
+   * -
+     - ``included_o``, ``excluded_o``
+     - out
+     - ``logic [M]``
+     - included slots, latched at settle 0, and excluded channels
+   * -
+     - ``fault_o``, ``frozen_o``, ``log_o``
+     - out
+     -
+     - fault bits, freeze and the log entry of this cycle
