@@ -335,6 +335,46 @@ reads neighbors that were corrected by the other generation. This follows
 from the rules above and needs no special case, and the reference model
 reproduces it.
 
+A pass takes nine cycles. The arithmetic needs fewer, and the spare cycles
+shorten the longest paths at the slow corner. The tap differences are
+registered ahead of the carry-save tree, because the valid gate, the
+differences and the tree in one cycle are the latest path of the datapath in
+synthesis. Saturation has a cycle of its own after the subtraction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Register
+     - Logic ahead of the register
+   * - 0
+     - look-ahead frame
+     - none
+   * - 1
+     - current frame, last seven samples of the previous frame
+     - none
+   * - 2
+     - tap differences
+     - zero for samples of frames that are not valid, u[m+k] − u[m−k]
+   * - 3
+     - sum and carry rows
+     - partial products of the canonical signed digits of h[k], carry-save tree
+   * - 4
+     - derivative, skew of the lane's channel
+     - final add, ``rnd(·, 10)``, skew look-up
+   * - 5
+     - two partial products
+     - τ times the low and the high half of the derivative
+   * - 6
+     - correction
+     - sum of the partial products, ``rnd(·, 20)``
+   * - 7
+     - difference
+     - base sample minus correction
+   * - 8
+     - pass output
+     - ``sat16`` in the second pass, none in the first
+
 Egress (sco_egress)
 -------------------
 

@@ -26,10 +26,12 @@ module sco_skew_pass
   // stages
   localparam int unsigned STAGE_AHEAD = 0;
   localparam int unsigned STAGE_WINDOW = 1;
-  localparam int unsigned STAGE_TREE = 2;
-  localparam int unsigned STAGE_CORR = 5;
-  localparam int unsigned STAGE_RESULT = 6;
-  localparam int unsigned RESULT_STAGES = PASS_LATENCY - STAGE_RESULT;
+  // The tap differences are registered ahead of the carry-save tree, which
+  // then has a cycle of its own at the slow corner.
+  localparam int unsigned STAGE_DIFF = 2;
+  localparam int unsigned STAGE_TREE = 3;
+  localparam int unsigned STAGE_CORR = 6;
+  localparam int unsigned STAGE_SATURATE = 7;
 
   // widths
   localparam int unsigned DIFF_W = signed_width(diff_range(DATA_RANGE));
@@ -74,6 +76,8 @@ module sco_skew_pass
   data_t window[NUM_LANES + 2 * TAPS];
 
   // lanes
+  logic signed [DIFF_W-1:0] diff_d[NUM_LANES][TAPS];
+  logic signed [DIFF_W-1:0] diff_q[NUM_LANES][TAPS];
   logic [SUM_W-1:0] tree_sum_d[NUM_LANES];
   logic [SUM_W-1:0] tree_sum_q[NUM_LANES];
   logic [SUM_W-1:0] tree_carry_d[NUM_LANES];
@@ -88,8 +92,10 @@ module sco_skew_pass
   logic signed [HIGH_PRODUCT_W-1:0] high_product_q[NUM_LANES];
   logic signed [CORR_W-1:0] corr_d[NUM_LANES];
   logic signed [CORR_W-1:0] corr_q[NUM_LANES];
+  logic signed [DIFFERENCE_W-1:0] difference_d[NUM_LANES];
+  logic signed [DIFFERENCE_W-1:0] difference_q[NUM_LANES];
   logic signed [OUT_W-1:0] result_d[NUM_LANES];
-  logic signed [OUT_W-1:0] result_q[RESULT_STAGES][NUM_LANES];
+  logic signed [OUT_W-1:0] result_q[NUM_LANES];
 
   // control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -102,7 +108,7 @@ module sco_skew_pass
       valid_q <= {valid_q[PASS_LATENCY-2:0], ctl_i.valid};
       token_q <= {token_q[PASS_LATENCY-2:0], ctl_i.token};
       tail_valid_q <= valid_q[STAGE_WINDOW];
-      if (token_q[STAGE_WINDOW]) begin
+      if (token_q[STAGE_DIFF]) begin
         active_skew_q <= skew_i;
       end
     end
@@ -116,13 +122,6 @@ module sco_skew_pass
       ctl_q[stage]  <= ctl_q[stage-1];
       base_q[stage] <= base_q[stage-1];
     end
-  end
-
-  // valid and token come from the reset copies
-  always_comb begin
-    ctl_o = ctl_q[PASS_LATENCY-1];
-    ctl_o.valid = valid_q[PASS_LATENCY-1];
-    ctl_o.token = token_q[PASS_LATENCY-1];
   end
 
   assign base_o = base_q[PASS_LATENCY-1];
@@ -152,12 +151,13 @@ module sco_skew_pass
     logic signed [DIFF_W-1:0] diff[TAPS];
     logic [SUM_W-1:0] total;
     logic signed [PRODUCT_W-1:0] product;
-    logic signed [DIFFERENCE_W-1:0] difference;
 
     // tap differences
     for (genvar tap = 0; tap < TAPS; tap++) begin : g_diff
-      assign diff[tap] = DIFF_W'(window[TAPS+lane+tap+1]) - DIFF_W'(window[TAPS+lane-tap-1]);
+      assign diff_d[lane][tap] = DIFF_W'(window[TAPS+lane+tap+1])
+          - DIFF_W'(window[TAPS+lane-tap-1]);
     end
+    assign diff = diff_q[lane];
 
     // csd partial products, sign bits inverted, reduced by a carry-save tree
     for (genvar level = 0; level <= TREE_LEVELS; level++) begin : g_level
@@ -217,29 +217,31 @@ module sco_skew_pass
         + PRODUCT_W'(low_product_q[lane]) + PRODUCT_HALF;
     assign corr_d[lane] = CORR_W'(product >>> CORR_SHIFT);
 
-    // correct
-    assign difference = DIFFERENCE_W'(base_q[STAGE_CORR][lane]) - DIFFERENCE_W'(corr_q[lane]);
+    // correct, then saturate a stage later
+    assign difference_d[lane] = DIFFERENCE_W'(base_q[STAGE_CORR][lane])
+        - DIFFERENCE_W'(corr_q[lane]);
 
     if (OUT_W < RESULT_W) begin : g_saturate
       always_comb begin
-        if (difference > OUT_MAX) begin
+        if (difference_q[lane] > OUT_MAX) begin
           result_d[lane] = OUT_W'(OUT_MAX);
-        end else if (difference < OUT_MIN) begin
+        end else if (difference_q[lane] < OUT_MIN) begin
           result_d[lane] = OUT_W'(OUT_MIN);
         end else begin
-          result_d[lane] = OUT_W'(difference);
+          result_d[lane] = OUT_W'(difference_q[lane]);
         end
       end
 
-      `SCO_COVER(saturate_high, valid_q[STAGE_CORR] && difference > OUT_MAX)
-      `SCO_COVER(saturate_low, valid_q[STAGE_CORR] && difference < OUT_MIN)
+      `SCO_COVER(saturate_high, valid_q[STAGE_SATURATE] && difference_q[lane] > OUT_MAX)
+      `SCO_COVER(saturate_low, valid_q[STAGE_SATURATE] && difference_q[lane] < OUT_MIN)
     end else begin : g_extend
-      assign result_d[lane] = difference;
+      assign result_d[lane] = difference_q[lane];
     end
   end
 
   // lane pipeline
   always_ff @(posedge clk_i) begin
+    diff_q <= diff_d;
     tree_sum_q <= tree_sum_d;
     tree_carry_q <= tree_carry_d;
     deriv_q <= deriv_d;
@@ -247,24 +249,33 @@ module sco_skew_pass
     low_product_q <= low_product_d;
     high_product_q <= high_product_d;
     corr_q <= corr_d;
-    result_q[0] <= result_d;
-    for (int unsigned stage = 1; stage < RESULT_STAGES; stage++) begin
-      result_q[stage] <= result_q[stage-1];
-    end
+    difference_q <= difference_d;
+    result_q <= result_d;
   end
 
-  assign data_o = result_q[RESULT_STAGES-1];
+  // outputs, valid and token from the reset copies
+  always_comb begin
+    ctl_o = ctl_q[PASS_LATENCY-1];
+    ctl_o.valid = valid_q[PASS_LATENCY-1];
+    ctl_o.token = token_q[PASS_LATENCY-1];
+  end
+
+  assign data_o = result_q;
 
   // assertions
   if (NUM_LANES < TAPS) begin : g_lanes_check
     $error("a frame must hold at least as many lanes as the differentiator has taps");
   end
 
+  if (STAGE_SATURATE != PASS_LATENCY - 2) begin : g_stages_check
+    $error("the result register must be the last stage of the pass");
+  end
+
   `SCO_ASSERT(valid_latency, ctl_i.valid |-> ##PASS_LATENCY ctl_o.valid)
   `SCO_ASSERT(invalid_latency, !ctl_i.valid |-> ##PASS_LATENCY !ctl_o.valid)
   `SCO_ASSERT(token_latency, ctl_i.token |-> ##PASS_LATENCY ctl_o.token)
   `SCO_ASSERT(no_token_latency, !ctl_i.token |-> ##PASS_LATENCY !ctl_o.token)
-  `SCO_ASSERT(skew_stable, (token_q[STAGE_AHEAD] || token_q[STAGE_WINDOW]) |-> $stable(skew_i))
+  `SCO_ASSERT(skew_stable, |token_q[STAGE_DIFF:STAGE_AHEAD] |-> $stable(skew_i))
   `SCO_ASSERT_KNOWN(valid_known, ctl_o.valid)
   `SCO_ASSERT_KNOWN(token_known, ctl_o.token)
   `SCO_COVER(token_valid, ctl_o.token && ctl_o.valid)
