@@ -1,0 +1,502 @@
+`include "sco_assert.svh"
+
+module sco_solver_exec
+  import sco_pkg::*;
+  import sco_solver_pkg::*;
+  import sco_solver_ucode_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            start_i,
+    input  logic                            abort_i,
+    input  logic                            issue_i,
+    input  logic                            enable_i,
+    input  ucode_t                          uop_i,
+    input  addr_t                           addr_d_i,
+    input  addr_t                           addr_a_i,
+    input  addr_t                           addr_b_i,
+    input  chan_t                           slot_i,
+    input  logic                            read_a_i,
+    input  logic                            read_b_i,
+    input  word_t      [  NUM_CHANNELS-1:0] gain_i,
+    input  word_t      [    HW_SOURCES-1:0] hw_i,
+    input  logic       [               4:0] lg_i,
+    input  stats_rsp_t                      snap_rsp_i,
+    output logic       [NUM_COEF_KINDS-1:0] held_o,
+    output logic                            cf_o,
+    output logic       [  NUM_COEF_KINDS:0] flags_pending_o,
+    output addr_t      [ HAZARD_STAGES-1:0] write_addr_o,
+    output logic       [ HAZARD_STAGES-1:0] write_pending_o,
+    output logic                            div_busy_o,
+    output logic                            sqrt_busy_o,
+    output logic                            out_valid_o,
+    output kind_e                           out_kind_o,
+    output chan_t                           out_slot_o,
+    output resid_t                          out_value_o,
+    output logic                            end_o,
+    output logic                            fault_o
+);
+
+  localparam int unsigned SUM_W = WORD_W + 1;
+  localparam int unsigned K_W = 10;
+  localparam int unsigned WIDE_W = 2 * WORD_W;
+  localparam int unsigned LOG_CHANNELS = $clog2(NUM_CHANNELS);
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [K_W-1:0] shift_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  // stage state
+  typedef struct packed {
+    logic   valid;
+    op_e    op;
+    logic   write;
+    addr_t  dest;
+    chan_t  slot;
+    cond_e  cond;
+    logic   cmp_abs;
+    logic [NUM_COEF_KINDS-1:0] kinds;
+    logic   to_cf;
+    logic   cf_and;
+  } stage_t;
+
+  stage_t x1_q;
+  stage_t x2_q;
+  stage_t x3_q;
+  stage_t wb_q;
+
+  function automatic logic writes(op_e op);
+    return op inside {OP_ADD, OP_SUB, OP_SUBMAX, OP_MAX, OP_MIN, OP_SHF, OP_SHR, OP_BITLEN, OP_MOV,
+                      OP_MUL, OP_SNAP};
+  endfunction
+
+  // issue into x1
+  stage_t x1_d;
+  ucode_t uop_q;
+
+  always_comb begin
+    x1_d         = '0;
+    x1_d.valid   = issue_i && enable_i && (uop_i.op != OP_NOP) && (uop_i.op != OP_LOOP);
+    x1_d.op      = uop_i.op;
+    x1_d.write   = x1_d.valid && writes(uop_i.op);
+    x1_d.dest    = addr_d_i;
+    x1_d.slot    = slot_i;
+    x1_d.cond    = uop_i.cond;
+    x1_d.cmp_abs = uop_i.cmp_abs;
+    x1_d.kinds   = uop_i.kinds;
+    x1_d.to_cf   = uop_i.to_cf;
+    x1_d.cf_and  = uop_i.cf_and;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x1_q  <= '0;
+      x2_q  <= '0;
+      x3_q  <= '0;
+      wb_q  <= '0;
+      uop_q <= '0;
+    end else if (abort_i || start_i) begin
+      x1_q <= '0;
+      x2_q <= '0;
+      x3_q <= '0;
+      wb_q <= '0;
+    end else begin
+      x1_q <= x1_d;
+      x2_q <= x1_q;
+      x3_q <= x2_q;
+      wb_q <= x3_q;
+      if (issue_i) begin
+        uop_q <= uop_i;
+      end
+    end
+  end
+
+  // scratch, two copies for two read ports
+  word_t ram_a;
+  word_t ram_b;
+  word_t write_data;
+
+  sco_ram_1r1w #(
+      .DEPTH(SCRATCH_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_scratch_a (
+      .clk_i  (clk_i),
+      .re_i   (issue_i && read_a_i),
+      .raddr_i(addr_a_i),
+      .rdata_o(ram_a),
+      .we_i   (wb_q.write),
+      .waddr_i(wb_q.dest),
+      .wdata_i(write_data)
+  );
+
+  sco_ram_1r1w #(
+      .DEPTH(SCRATCH_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_scratch_b (
+      .clk_i  (clk_i),
+      .re_i   (issue_i && read_b_i),
+      .raddr_i(addr_b_i),
+      .rdata_o(ram_b),
+      .we_i   (wb_q.write),
+      .waddr_i(wb_q.dest),
+      .wdata_i(write_data)
+  );
+
+  // forwarding of results not yet read back from scratch
+  addr_t addr_a_q;
+  addr_t addr_b_q;
+  logic  last_write_q;
+  addr_t last_addr_q;
+  word_t last_data_q;
+  word_t x3_result_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_a_q     <= '0;
+      addr_b_q     <= '0;
+      last_write_q <= 1'b0;
+      last_addr_q  <= '0;
+      last_data_q  <= '0;
+    end else begin
+      last_write_q <= wb_q.write;
+      if (wb_q.write) begin
+        last_addr_q <= wb_q.dest;
+        last_data_q <= write_data;
+      end
+      if (issue_i) begin
+        addr_a_q <= addr_a_i;
+        addr_b_q <= addr_b_i;
+      end
+    end
+  end
+
+  word_t read_a;
+  word_t read_b;
+
+  always_comb begin
+    read_a = ram_a;
+    if (x3_q.write && x3_q.op != OP_MUL && x3_q.dest == addr_a_q) begin
+      read_a = x3_result_q;
+    end else if (wb_q.write && wb_q.dest == addr_a_q) begin
+      read_a = write_data;
+    end else if (last_write_q && last_addr_q == addr_a_q) begin
+      read_a = last_data_q;
+    end
+  end
+
+  always_comb begin
+    read_b = ram_b;
+    if (x3_q.write && x3_q.op != OP_MUL && x3_q.dest == addr_b_q) begin
+      read_b = x3_result_q;
+    end else if (wb_q.write && wb_q.dest == addr_b_q) begin
+      read_b = write_data;
+    end else if (last_write_q && last_addr_q == addr_b_q) begin
+      read_b = last_data_q;
+    end
+  end
+
+  // x1 operands
+  word_t acc_q;
+  word_t div_quotient;
+  word_t sqrt_root;
+  word_t konst;
+  word_t hw_value;
+  word_t opa;
+  word_t opb;
+
+  assign konst = UCODE_CONST[uop_q.konst];
+  assign hw_value = (uop_q.hw == HW_GAIN) ? gain_i[x1_q.slot] : hw_i[uop_q.hw];
+
+  always_comb begin
+    case (uop_q.asrc)
+      ASRC_CONST: opa = konst;
+      ASRC_ACC:   opa = acc_q;
+      default:    opa = uop_q.a_double ? (read_a <<< 1) : read_a;
+    endcase
+    case (uop_q.bsrc)
+      BSRC_CONST: opb = konst;
+      BSRC_HW:    opb = hw_value;
+      BSRC_ACC:   opb = acc_q;
+      BSRC_DIV:   opb = div_quotient;
+      BSRC_SQRT:  opb = sqrt_root;
+      default:    opb = read_b;
+    endcase
+  end
+
+  // shift amount
+  shift_t shift;
+
+  always_comb begin
+    shift = shift_t'(uop_q.kimm);
+    case (uop_q.kbase)
+      KBASE_LG:       shift = shift + shift_t'(lg_i);
+      KBASE_NEG_LG:   shift = shift - shift_t'(lg_i);
+      KBASE_NEG_N:    shift = shift - shift_t'(CODE_WIDTH);
+      KBASE_NEG_2N:   shift = shift - shift_t'(2 * CODE_WIDTH);
+      KBASE_NEG_LOGM: shift = shift - shift_t'(LOG_CHANNELS);
+      KBASE_B:        shift = shift + shift_t'($signed(opb[K_W-2:0]));
+      KBASE_NEG_B:    shift = shift - shift_t'($signed(opb[K_W-2:0]));
+      default:        ;
+    endcase
+  end
+
+  // x1 adder
+  sum_t sum;
+  sum_t sum_abs;
+  sum_t round;
+
+  always_comb begin
+    round = '0;
+    if (uop_q.op == OP_SHR && shift < 0) begin
+      round = sum_t'(1) <<< (-shift - 1);
+    end
+  end
+
+  always_comb begin
+    case (x1_q.op)
+      OP_ADD:  sum = sum_t'(opa) + sum_t'(opb);
+      OP_SHR:  sum = sum_t'(opa) + round;
+      OP_SHF:  sum = sum_t'(opa);
+      default: sum = sum_t'(opa) - sum_t'(opb);
+    endcase
+  end
+
+  assign sum_abs = sum_t'(opa) + sum_t'(opb);
+
+  // accumulator
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q <= '0;
+    end else if (x1_q.valid && x1_q.op == OP_ACCSET) begin
+      acc_q <= opa;
+    end else if (x1_q.valid && x1_q.op == OP_ACCADD) begin
+      acc_q <= opa + acc_q;
+    end
+  end
+
+  logic acc_overflow;
+  sum_t acc_sum;
+
+  assign acc_sum = sum_t'(opa) + sum_t'(acc_q);
+  assign acc_overflow = x1_q.valid && x1_q.op == OP_ACCADD && (acc_sum[SUM_W-1] != acc_sum[SUM_W-2]);
+
+  // divider and square root start from x1
+  logic div_start;
+  logic div_busy;
+  logic div_fault;
+  logic sqrt_start;
+  logic sqrt_busy;
+  logic sqrt_fault;
+
+  assign div_start  = x1_q.valid && x1_q.op == OP_DIV;
+  assign sqrt_start = x1_q.valid && x1_q.op == OP_SQRT;
+
+  sco_solver_div u_div (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .abort_i   (abort_i),
+      .start_i   (div_start),
+      .dividend_i(opa),
+      .divisor_i (opb),
+      .width_i   (uop_q.width),
+      .busy_o    (div_busy),
+      .fault_o   (div_fault),
+      .quotient_o(div_quotient)
+  );
+
+  sco_solver_sqrt u_sqrt (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .abort_i  (abort_i),
+      .start_i  (sqrt_start),
+      .operand_i(opb),
+      .width_i  (uop_q.width),
+      .busy_o   (sqrt_busy),
+      .fault_o  (sqrt_fault),
+      .root_o   (sqrt_root)
+  );
+
+  // x1 to x2
+  sum_t   sum_q;
+  sum_t   sum_abs_q;
+  word_t  opa_q;
+  word_t  opb_q;
+  shift_t shift_q;
+  logic   x1_fault_q;
+  logic   and_nonzero_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q         <= '0;
+      sum_abs_q     <= '0;
+      opa_q         <= '0;
+      opb_q         <= '0;
+      shift_q       <= '0;
+      x1_fault_q    <= 1'b0;
+      and_nonzero_q <= 1'b0;
+    end else begin
+      x1_fault_q <= !abort_i && (div_fault || sqrt_fault || acc_overflow);
+      if (x1_q.valid) begin
+        sum_q         <= sum;
+        sum_abs_q     <= sum_abs;
+        opa_q         <= opa;
+        opb_q         <= opb;
+        shift_q       <= shift;
+        and_nonzero_q <= (opa & opb) != '0;
+      end
+    end
+  end
+
+  // x2 result
+  function automatic logic fits_word(sum_t value);
+    return value[SUM_W-1] == value[SUM_W-2];
+  endfunction
+
+  function automatic word_t bitlen(word_t value);
+    int unsigned length;
+    length = 0;
+    for (int unsigned bit_index = 0; bit_index < WORD_W; bit_index++) begin
+      if (value[bit_index]) begin
+        length = bit_index + 1;
+      end
+    end
+    return word_t'(length);
+  endfunction
+
+  wide_t shifted;
+  logic  shift_overflow;
+
+  always_comb begin
+    if (shift_q >= 0) begin
+      shifted = wide_t'(sum_q) <<< shift_q;
+    end else begin
+      shifted = wide_t'(sum_q) >>> (-shift_q);
+    end
+    shift_overflow = shifted != wide_t'($signed(shifted[WORD_W-1:0]));
+  end
+
+  word_t result;
+  logic  x2_fault;
+  logic  condition;
+
+  always_comb begin
+    result   = '0;
+    x2_fault = 1'b0;
+    case (x2_q.op)
+      OP_ADD, OP_SUB: begin
+        result   = word_t'(sum_q);
+        x2_fault = !fits_word(sum_q);
+      end
+      OP_SUBMAX: begin
+        result   = sum_q[SUM_W-1] ? '0 : word_t'(sum_q);
+        x2_fault = !fits_word(sum_q);
+      end
+      OP_MAX:  result = sum_q[SUM_W-1] ? opb_q : opa_q;
+      OP_MIN:  result = sum_q[SUM_W-1] ? opa_q : opb_q;
+      OP_SHF, OP_SHR: begin
+        result   = word_t'(shifted);
+        x2_fault = shift_overflow;
+      end
+      OP_BITLEN: begin
+        result   = bitlen(opa_q);
+        x2_fault = opa_q[WORD_W-1];
+      end
+      OP_MOV:  result = opb_q;
+      OP_SNAP: result = word_t'(snap_rsp_i.data);
+      OP_OUT:  x2_fault = opa_q != word_t'($signed(opa_q[RESID_W-1:0]));
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    case (x2_q.cond)
+      COND_LE:    condition = !(sum_q > 0);
+      COND_ANDNZ: condition = and_nonzero_q;
+      default:    condition = (sum_q > 0) || (x2_q.cmp_abs && sum_abs_q < 0);
+    endcase
+  end
+
+  // gating flags
+  logic [NUM_COEF_KINDS-1:0] held_q;
+  logic cf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      cf_q   <= 1'b0;
+    end else if (start_i) begin
+      held_q <= '0;
+      cf_q   <= 1'b0;
+    end else if (x2_q.valid && x2_q.op == OP_CMP) begin
+      if (x2_q.to_cf) begin
+        cf_q <= condition && (cf_q || !x2_q.cf_and);
+      end else if (condition) begin
+        held_q <= held_q | x2_q.kinds;
+      end
+    end
+  end
+
+  // x2 to write back
+  word_t wb_result_q;
+  logic  x2_fault_q;
+  word_t product;
+  logic  mul_fault;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x3_result_q <= '0;
+      wb_result_q <= '0;
+      x2_fault_q  <= 1'b0;
+    end else begin
+      x2_fault_q <= !abort_i && x2_q.valid && x2_fault;
+      if (x2_q.valid) begin
+        x3_result_q <= result;
+      end
+      if (x3_q.valid) begin
+        wb_result_q <= x3_result_q;
+      end
+    end
+  end
+
+  sco_solver_mul u_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (x2_q.valid && x2_q.op == OP_MUL),
+      .a_i      (opa_q),
+      .b_i      (opb_q),
+      .product_o(product),
+      .fault_o  (mul_fault)
+  );
+
+  assign write_data = (wb_q.op == OP_MUL) ? product : wb_result_q;
+
+  // status to the sequencer
+  assign held_o = held_q;
+  assign cf_o = cf_q;
+  function automatic logic [NUM_COEF_KINDS:0] flags_of(stage_t stage);
+    if (!stage.valid || stage.op != OP_CMP) begin
+      return '0;
+    end
+    return stage.to_cf ? {1'b1, NUM_COEF_KINDS'(0)} : {1'b0, stage.kinds};
+  endfunction
+
+  assign flags_pending_o = flags_of(x1_q) | flags_of(x2_q);
+  assign write_addr_o = {x2_q.dest, x1_q.dest};
+  assign write_pending_o = {x2_q.write && x2_q.op == OP_MUL, x1_q.write};
+  assign div_busy_o = div_busy || div_start;
+  assign sqrt_busy_o = sqrt_busy || sqrt_start;
+
+  // residual writes
+  assign out_valid_o = x2_q.valid && x2_q.op == OP_OUT && !x2_fault;
+  assign out_kind_o = x2_q.kinds[KIND_SKEW] ? KIND_SKEW : (x2_q.kinds[KIND_GAIN] ? KIND_GAIN : KIND_OFFSET);
+  assign out_slot_o = x2_q.slot;
+  assign out_value_o = resid_t'(opa_q);
+
+  assign end_o = wb_q.valid && wb_q.op == OP_END;
+  assign fault_o = x1_fault_q || x2_fault_q || mul_fault;
+
+  `SCO_ASSERT(exec_snap_response, x2_q.valid && x2_q.op == OP_SNAP |-> snap_rsp_i.valid)
+  `SCO_ASSERT(exec_one_cmp_kind, x2_q.valid && x2_q.op == OP_OUT |-> $onehot(x2_q.kinds))
+  `SCO_ASSERT_KNOWN(exec_write_known, wb_q.write)
+
+endmodule
