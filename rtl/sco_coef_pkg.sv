@@ -1,0 +1,42 @@
+package sco_coef_pkg;
+
+  import sco_pkg::*;
+
+  // coefficient value relative to its center, wide enough for every kind
+  localparam int unsigned VALUE_W = 20;
+  typedef logic signed [VALUE_W-1:0] value_t;
+  typedef value_t [NUM_CHANNELS-1:0] value_vec_t;
+
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned LIMIT_W = 16;
+  localparam int unsigned ACQ_W = 8;
+
+  // fraction bits of each residual
+  localparam int unsigned OFFSET_FRAC = 20 - CODE_WIDTH;
+  localparam int unsigned GAIN_RESID_FRAC = 20;
+  localparam int unsigned SKEW_RESID_FRAC = 4;
+
+  // largest magnitude each bank field holds, relative to the center
+  localparam int unsigned OFFSET_RANGE = (1 << (FINE_W - 1)) - 1;
+  localparam int unsigned GAIN_RANGE = (1 << GAIN_FRAC) - 1;
+  localparam int unsigned SKEW_RANGE = (1 << (SKEW_W - 1)) - 1;
+
+  // residual-spread metric, below 2^18 by construction
+  localparam int unsigned METRIC_W = 18;
+  typedef logic [METRIC_W-1:0] metric_t;
+
+  localparam int unsigned COUNT_SAT = 15;
+  localparam int unsigned SPARE_HOLD_CYCLES = 32;
+
+  // check under way
+  typedef struct packed {
+    logic                      pending;
+    logic                      table_swap;
+    chan_t                     chan;
+    logic                      solver;
+    logic [NUM_COEF_KINDS-1:0] changed;
+    metric_t                   baseline;
+    logic [2:0]                age;
+  } check_t;
+
+endpackage
