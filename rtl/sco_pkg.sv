@@ -372,7 +372,7 @@ package sco_pkg;
     resid_vec_t [NUM_COEF_KINDS-1:0]             resid;
   } proposal_t;
 
-  // window verdict, stable from done to the decision point
+  // window verdict, stable from done to the decision point but for a late software token
   typedef struct packed {
     logic      done;
     logic      valid;

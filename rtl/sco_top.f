@@ -13,4 +13,28 @@ rtl/sco_skew_pass.sv
 rtl/sco_skew.sv
 rtl/sco_egress.sv
 rtl/sco_datapath.sv
+rtl/sco_stats_pkg.sv
+rtl/sco_stats_lanes.sv
+rtl/sco_stats_slot.sv
+rtl/sco_stats_variation.sv
+rtl/sco_stats_flags.sv
+rtl/sco_stats.sv
+rtl/sco_solver_pkg.sv
+rtl/sco_solver_ucode_pkg.sv
+rtl/sco_solver_mul.sv
+rtl/sco_solver_div.sv
+rtl/sco_solver_sqrt.sv
+rtl/sco_solver_seq.sv
+rtl/sco_solver_exec.sv
+rtl/sco_solver.sv
+rtl/sco_coef_pkg.sv
+rtl/sco_period.sv
+rtl/sco_coef_limits.sv
+rtl/sco_coef_metric.sv
+rtl/sco_coef.sv
+rtl/sco_coef_checks.sv
+rtl/sco_health_verdict.sv
+rtl/sco_health_log.sv
+rtl/sco_health.sv
+rtl/sco_core.sv
 rtl/sco_top.sv

@@ -36,51 +36,75 @@ module sco_top
       .rst_no(rst_n)
   );
 
-  // calibration side, reset generation until the calibration units are in
-  generation_t                                   pending;
-  tbl_req_t                                      tbl_req;
-  code_frame_t                                   code_frame;
-  sample_frame_t                                 sample_frame;
+  // calibration core, reset configuration and no software requests until the register file is in
+  cal_cfg_t                                      cfg;
+  ctrl_t                                         ctrl;
+  stats_rsp_t                                    snap_rsp;
   spare_status_t                                 spare_status;
   tbl_rsp_t                                      tbl_rsp;
+  core_status_t                                  status;
+  generation_t                                   generation;
+  coef_bank_t                                    shadow;
+  coef_bank_t                                    active;
+  coef_bank_t                                    lastgood;
+  verdict_t                                      verdict;
+  coef_event_t                                   coef_event;
+  log_event_t                                    log_entry;
   logic          [   NUM_LANES-1:0]              stuck;
   logic          [   NUM_LANES-1:0][COUNT_W-1:0] overrange_count;
   logic          [NUM_CHANNELS-1:0]              parity_chan;
+  logic                                          sw_taken;
+  logic                                          sw_cancel;
+  logic                                          snap_gnt;
   logic                                          tbl_ready;
   logic                                          tbl_refused;
   logic                                          overrun;
+  logic                                          token;
 
-  assign pending = generation_reset();
-  assign tbl_req = '0;
+  assign cfg  = cal_cfg_reset();
+  assign ctrl = '0;
 
-  sco_datapath u_datapath (
+  sco_core u_core (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .adc_valid_i      (adc_valid_i),
       .adc_code_i       (adc_code_i),
       .adc_ovr_i        (adc_ovr_i),
-      .token_i          (1'b0),
-      .pending_i        (pending),
-      .stuck_threshold_i('0),
-      .overrange_clear_i(1'b0),
-      .stuck_o          (stuck),
-      .overrange_count_o(overrange_count),
-      .code_frame_o     (code_frame),
-      .parity_chan_o    (parity_chan),
-      .sample_frame_o   (sample_frame),
-      .tbl_req_i        (tbl_req),
-      .tbl_ready_o      (tbl_ready),
-      .tbl_rsp_o        (tbl_rsp),
-      .tbl_refused_o    (tbl_refused),
-      .spare_lock_i     (1'b0),
-      .spare_clear_i    (1'b0),
-      .verify_start_i   (1'b0),
-      .spare_status_o   (spare_status),
       .m_axis_tvalid_o  (m_axis_tvalid_o),
       .m_axis_tready_i  (m_axis_tready_i),
       .m_axis_tdata_o   (m_axis_tdata_o),
       .m_axis_tuser_o   (m_axis_tuser_o),
-      .overrun_o        (overrun)
+      .cfg_i            (cfg),
+      .ctrl_i           (ctrl),
+      .sw_req_i         ('0),
+      .sw_taken_o       (sw_taken),
+      .sw_cancel_o      (sw_cancel),
+      .shadow_wr_i      ('0),
+      .fault_clear_i    ('0),
+      .overrange_clear_i(1'b0),
+      .snap_req_i       ('0),
+      .snap_gnt_o       (snap_gnt),
+      .snap_rsp_o       (snap_rsp),
+      .tbl_req_i        ('0),
+      .tbl_ready_o      (tbl_ready),
+      .tbl_rsp_o        (tbl_rsp),
+      .tbl_refused_o    (tbl_refused),
+      .spare_clear_i    (1'b0),
+      .verify_start_i   (1'b0),
+      .spare_status_o   (spare_status),
+      .stuck_o          (stuck),
+      .overrange_count_o(overrange_count),
+      .parity_chan_o    (parity_chan),
+      .overrun_o        (overrun),
+      .status_o         (status),
+      .generation_o     (generation),
+      .shadow_o         (shadow),
+      .active_o         (active),
+      .lastgood_o       (lastgood),
+      .token_o          (token),
+      .verdict_o        (verdict),
+      .event_o          (coef_event),
+      .log_o            (log_entry)
   );
 
   // apb: every access is refused until the register file is in
@@ -91,9 +115,10 @@ module sco_top
 
   // outputs not yet consumed
   logic unused;
-  assign unused = ^{code_frame, sample_frame, spare_status, tbl_rsp, stuck, overrange_count,
-                    parity_chan, tbl_ready, tbl_refused, overrun, pwrite_i, paddr_i, pwdata_i,
-                    pstrb_i, pprot_i};
+  assign unused = ^{snap_rsp, spare_status, tbl_rsp, status, generation, shadow, active, lastgood,
+                    verdict, coef_event, log_entry, stuck, overrange_count, parity_chan, sw_taken,
+                    sw_cancel, snap_gnt, tbl_ready, tbl_refused, overrun, token, pwrite_i, paddr_i,
+                    pwdata_i, pstrb_i, pprot_i};
 
   `SCO_ASSERT_KNOWN(tvalid_known_a, m_axis_tvalid_o)
   `SCO_ASSERT_KNOWN(pready_known_a, pready_o)

@@ -1,0 +1,3 @@
+rtl/sco_health_verdict.sv
+rtl/sco_health_log.sv
+rtl/sco_health.sv

@@ -1,0 +1,577 @@
+`include "sco_assert.svh"
+
+module sco_health_verdict
+  import sco_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    input  period_t                          period_i,
+    input  cal_cfg_t                         cfg_i,
+    input  sample_frame_t                    frame_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  bypass_t                          bypass_i,
+    input  logic                             token_issue_i,
+    input  logic                             token_software_i,
+    input  logic          [NUM_CHANNELS-1:0] included_i,
+    output stats_req_t                       snap_req_o,
+    input  logic                             snap_gnt_i,
+    input  stats_rsp_t                       snap_rsp_i,
+    output verdict_t                         verdict_o
+);
+
+  localparam int unsigned SLOTS_W = CHAN_W + 1;
+  localparam int unsigned LOG2_P = $clog2(LANES_PER_CHANNEL);
+  localparam int unsigned ACC_W = STAT_W + CHAN_W;
+  localparam int unsigned ROUND_W = STAT_W + 1;
+  localparam int unsigned MAG_W = SAMPLE_W + 8;
+  localparam int unsigned HALF_W = MAG_W / 2;
+  localparam int unsigned MEAN_SQUARE_W = 2 * MAG_W;
+  localparam int unsigned VAR_W = MEAN_SQUARE_W + 2;
+  localparam int unsigned RATIO_W = $bits(cfg_i.oob_ratio) + SLOTS_W;
+  localparam int unsigned PROD_W = ACC_W + RATIO_W + 9;
+  localparam int unsigned STEP_W = $clog2(RATIO_W);
+  localparam int unsigned LAMBDA_SHIFT = 40 - 2 * CODE_WIDTH;
+  localparam int unsigned LAMBDA_W = SLOTS_W + $bits(cfg_i.silent_limit) + LAMBDA_SHIFT;
+  localparam int unsigned CLIP_W = SLOTS_W + LOG2_P + WINDOW_LOG2_MAX;
+  localparam int unsigned TAIL_FRAMES = 2;
+  localparam int unsigned READS_PER_SLOT = 6;
+  localparam int unsigned READ_STEP_W = 3;
+  localparam int unsigned MEAN_STAGES = 4;
+  localparam logic [MAG_W-1:0] MAG_MAX = '1;
+  localparam logic [ROUND_W-1:0] ROUND_ONE = 1;
+
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [ROUND_W-1:0] round_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic [SLOTS_W-1:0] slots_t;
+
+  typedef enum logic [2:0] {
+    STATE_IDLE    = 3'd0,
+    STATE_READ    = 3'd1,
+    STATE_PRODUCT = 3'd2,
+    STATE_JUDGE   = 3'd3,
+    STATE_DONE    = 3'd4
+  } state_e;
+
+  typedef struct packed {
+    logic  valid;
+    chan_t slot;
+    stat_e stat;
+  } read_tag_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  included;
+    chan_t slot;
+  } slot_tag_t;
+
+  function automatic stat_e read_stat(logic [READ_STEP_W-1:0] step);
+    case (step)
+      3'd0:    return STAT_SUM;
+      3'd1:    return STAT_SQUARE;
+      3'd2:    return STAT_FLAGS;
+      3'd3:    return STAT_OVERRANGE;
+      3'd4:    return STAT_DIFF;
+      default: return STAT_DIFF2;
+    endcase
+  endfunction
+
+  // frame events of the window
+  logic                    solve_head;
+  logic                    gap_span;
+  logic                    parity_span;
+  logic                    token_span;
+  logic [NUM_CHANNELS-1:0] frame_parity;
+  logic                    gap_q;
+  logic                    token_q;
+  logic                    bypass_q;
+  logic [NUM_CHANNELS-1:0] parity_q;
+  logic                    software_q;
+
+  assign solve_head = period_i.phase == PHASE_SOLVE && period_i.count < COUNT_FRAME_W'(TAIL_FRAMES);
+  assign gap_span = (period_i.phase == PHASE_SETTLE && !period_i.settle0)
+      || period_i.phase == PHASE_ACCUM || solve_head;
+  assign parity_span = period_i.phase == PHASE_SETTLE || period_i.phase == PHASE_ACCUM
+      || solve_head;
+  assign token_span = (period_i.phase == PHASE_SETTLE && !period_i.settle0)
+      || period_i.phase == PHASE_ACCUM || (period_i.phase == PHASE_SOLVE && !period_i.decision);
+
+  always_comb begin
+    frame_parity = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (frame_i.ctl.parity_error[lane]) begin
+        frame_parity[frame_i.ctl.chan[lane]] = 1'b1;
+      end
+    end
+  end
+
+  // Tokens are at least 30 cycles apart and reach the tap 28 cycles after their issue, so a token
+  // frame at the tap is always the newest token. Only a software token can be the settle 0 frame
+  // and still count, since a decision token lands there by design.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      software_q <= 1'b0;
+    end else if (token_issue_i || token_software_i) begin
+      software_q <= token_software_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q    <= 1'b0;
+      token_q  <= 1'b0;
+      bypass_q <= 1'b0;
+      parity_q <= '0;
+    end else if (period_i.settle0) begin
+      gap_q    <= 1'b0;
+      token_q  <= frame_i.ctl.token && software_q;
+      bypass_q <= |bypass_i;
+      parity_q <= frame_parity;
+    end else begin
+      gap_q   <= gap_q || (gap_span && !frame_i.ctl.valid);
+      token_q <= token_q || (token_span && frame_i.ctl.token);
+      if (parity_span) begin
+        parity_q <= parity_q | frame_parity;
+      end
+    end
+  end
+
+  // slot sets
+  logic   [NUM_CHANNELS-1:0] pair_q;
+  logic   [NUM_CHANNELS-1:0] triple_q;
+  slots_t                    included_count_q;
+  slots_t                    pair_count_q;
+  slots_t                    triple_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q           <= '0;
+      triple_q         <= '0;
+      included_count_q <= '0;
+      pair_count_q     <= '0;
+      triple_count_q   <= '0;
+    end else begin
+      for (int s = 0; s < NUM_CHANNELS; s++) begin
+        pair_q[s] <= included_i[s] && included_i[(s+NUM_CHANNELS-1)%NUM_CHANNELS];
+        triple_q[s] <= included_i[s] && included_i[(s+NUM_CHANNELS-1)%NUM_CHANNELS]
+            && included_i[(s+NUM_CHANNELS-2)%NUM_CHANNELS];
+      end
+      included_count_q <= slots_t'($countones(included_i));
+      pair_count_q     <= slots_t'($countones(pair_q));
+      triple_count_q   <= slots_t'($countones(triple_q));
+    end
+  end
+
+  // sequencer
+  state_e                            state_q;
+  state_e                            state_d;
+  logic                              start;
+  logic                              busy;
+  chan_t                             read_slot_q;
+  logic      [      READ_STEP_W-1:0] read_step_q;
+  logic                              issued_q;
+  logic                              granted;
+  read_tag_t [SNAP_READ_LATENCY-1:0] tag_q;
+  logic      [           STEP_W-1:0] product_step_q;
+
+  assign start = state_q == STATE_IDLE && period_i.phase == PHASE_SOLVE
+      && period_i.count == COUNT_FRAME_W'(SNAP_READY_CYCLE);
+
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      STATE_IDLE:    if (start) state_d = STATE_READ;
+      STATE_READ:    if (issued_q && !busy) state_d = STATE_PRODUCT;
+      STATE_PRODUCT: if (product_step_q == STEP_W'(RATIO_W - 1)) state_d = STATE_JUDGE;
+      STATE_JUDGE:   state_d = STATE_DONE;
+      default:       ;
+    endcase
+    if (period_i.decision) begin
+      state_d = STATE_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= STATE_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // snapshot reads, six sums per slot in slot order
+  assign snap_req_o.valid = state_q == STATE_READ && !issued_q;
+  assign snap_req_o.snap  = SNAP_FULL;
+  assign snap_req_o.slot  = read_slot_q;
+  assign snap_req_o.stat  = read_stat(read_step_q);
+  assign granted          = snap_req_o.valid && snap_gnt_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_slot_q <= '0;
+      read_step_q <= '0;
+      issued_q    <= 1'b0;
+    end else if (start) begin
+      read_slot_q <= '0;
+      read_step_q <= '0;
+      issued_q    <= 1'b0;
+    end else if (granted) begin
+      if (read_step_q == READ_STEP_W'(READS_PER_SLOT - 1)) begin
+        read_step_q <= '0;
+        if (read_slot_q == chan_t'(NUM_CHANNELS - 1)) begin
+          issued_q <= 1'b1;
+        end else begin
+          read_slot_q <= read_slot_q + 1'b1;
+        end
+      end else begin
+        read_step_q <= read_step_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else begin
+      tag_q[0] <= '{valid: granted, slot: read_slot_q, stat: snap_req_o.stat};
+      for (int i = 1; i < SNAP_READ_LATENCY; i++) begin
+        tag_q[i] <= tag_q[i-1];
+      end
+    end
+  end
+
+  // responses
+  read_tag_t                response;
+  logic signed [STAT_W-1:0] data;
+  logic                     response_included;
+  logic                     sat_q;
+  acc_t                     overrange_sum_q;
+  acc_t                     diff_sum_q;
+  acc_t                     diff2_sum_q;
+
+  assign response          = tag_q[SNAP_READ_LATENCY-1];
+  assign data              = snap_rsp_i.data;
+  assign response_included = included_i[response.slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_q           <= 1'b0;
+      overrange_sum_q <= '0;
+      diff_sum_q      <= '0;
+      diff2_sum_q     <= '0;
+    end else if (start) begin
+      sat_q           <= 1'b0;
+      overrange_sum_q <= '0;
+      diff_sum_q      <= '0;
+      diff2_sum_q     <= '0;
+    end else if (response.valid) begin
+      case (response.stat)
+        STAT_FLAGS: begin
+          if (response_included && data[FLAG_SATURATED]) begin
+            sat_q <= 1'b1;
+          end
+        end
+        STAT_OVERRANGE: begin
+          if (response_included) begin
+            overrange_sum_q <= overrange_sum_q + acc_t'(data);
+          end
+        end
+        STAT_DIFF: begin
+          if (pair_q[response.slot]) begin
+            diff_sum_q <= diff_sum_q + acc_t'(data);
+          end
+        end
+        STAT_DIFF2: begin
+          if (triple_q[response.slot]) begin
+            diff2_sum_q <= diff2_sum_q + acc_t'(data);
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // slot mean and its square
+  // The square of the 24-bit magnitude is taken as three 12 by 12 products, so no stage holds a
+  // multiply wider than the 16 by 16 budget.
+  slot_tag_t   [  MEAN_STAGES-1:0] mean_tag_q;
+  logic        [              5:0] mean_shift;
+  round_t                          round_q;
+  round_t                          mean_q;
+  logic        [        MAG_W-1:0] magnitude_q;
+  logic        [     2*HALF_W-1:0] high_high_q;
+  logic        [     2*HALF_W-1:0] high_low_q;
+  logic        [     2*HALF_W-1:0] low_low_q;
+  logic        [MEAN_SQUARE_W-1:0] mean_square_q;
+  logic                            mean_square_included_q;
+  chan_t                           mean_square_slot_q;
+  logic                            mean_square_held_q;
+  logic signed [       STAT_W-1:0] square_q;
+  chan_t                           square_slot_q;
+  logic                            square_held_q;
+  logic                            mean_out_of_range;
+  logic                            mean_load;
+  logic                            square_load;
+  logic                            pair_ready;
+
+  // range check on the signed mean, in parallel with its negation
+  assign mean_out_of_range = mean_q > round_t'(MAG_MAX) || mean_q < -round_t'(MAG_MAX);
+  assign mean_shift = 6'(LOG2_P + 2) + 6'(period_i.window_log2);
+  assign mean_load = mean_tag_q[MEAN_STAGES-1].valid;
+  assign square_load = response.valid && response.stat == STAT_SQUARE;
+  assign pair_ready = mean_square_held_q && square_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mean_tag_q             <= '0;
+      round_q                <= '0;
+      mean_q                 <= '0;
+      magnitude_q            <= '0;
+      high_high_q            <= '0;
+      high_low_q             <= '0;
+      low_low_q              <= '0;
+      mean_square_q          <= '0;
+      mean_square_included_q <= 1'b0;
+      mean_square_slot_q     <= '0;
+    end else begin
+      mean_tag_q[0] <= '{
+          valid: response.valid && response.stat == STAT_SUM,
+          included: response_included,
+          slot: response.slot
+      };
+      for (int i = 1; i < MEAN_STAGES; i++) begin
+        mean_tag_q[i] <= mean_tag_q[i-1];
+      end
+
+      round_q <= round_t'(data) + (ROUND_ONE << (mean_shift - 1'b1));
+      mean_q  <= round_q >>> mean_shift;
+      if (mean_out_of_range) begin
+        magnitude_q <= MAG_MAX;
+      end else if (mean_q < 0) begin
+        magnitude_q <= MAG_W'(-mean_q);
+      end else begin
+        magnitude_q <= MAG_W'(mean_q);
+      end
+      high_high_q <= magnitude_q[MAG_W-1:HALF_W] * magnitude_q[MAG_W-1:HALF_W];
+      high_low_q  <= magnitude_q[MAG_W-1:HALF_W] * magnitude_q[HALF_W-1:0];
+      low_low_q   <= magnitude_q[HALF_W-1:0] * magnitude_q[HALF_W-1:0];
+      if (mean_load) begin
+        mean_square_included_q <= mean_tag_q[MEAN_STAGES-1].included;
+        mean_square_slot_q <= mean_tag_q[MEAN_STAGES-1].slot;
+        mean_square_q <= (MEAN_SQUARE_W'(high_high_q) << (2 * HALF_W))
+            + (MEAN_SQUARE_W'(high_low_q) << (HALF_W + 1)) + MEAN_SQUARE_W'(low_low_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mean_square_held_q <= 1'b0;
+      square_held_q      <= 1'b0;
+      square_q           <= '0;
+      square_slot_q      <= '0;
+    end else begin
+      mean_square_held_q <= mean_load || (mean_square_held_q && !pair_ready);
+      square_held_q      <= square_load || (square_held_q && !pair_ready);
+      if (square_load) begin
+        square_q      <= data;
+        square_slot_q <= response.slot;
+      end
+    end
+  end
+
+  // variance and sums over the included slots
+  logic                            variance_valid_q;
+  logic                            variance_included_q;
+  logic signed [        VAR_W-1:0] variance_q;
+  logic        [MEAN_SQUARE_W-1:0] variance_mean_square_q;
+  logic        [        ACC_W-1:0] variance_sum_q;
+  logic        [        ACC_W-1:0] mean_square_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      variance_valid_q       <= 1'b0;
+      variance_included_q    <= 1'b0;
+      variance_q             <= '0;
+      variance_mean_square_q <= '0;
+      variance_sum_q         <= '0;
+      mean_square_sum_q      <= '0;
+    end else begin
+      variance_valid_q       <= pair_ready;
+      variance_included_q    <= mean_square_included_q;
+      variance_q             <= VAR_W'(square_q) - $signed({2'b00, mean_square_q});
+      variance_mean_square_q <= mean_square_q;
+      if (start) begin
+        variance_sum_q    <= '0;
+        mean_square_sum_q <= '0;
+      end else if (variance_valid_q && variance_included_q) begin
+        if (variance_q > 0) begin
+          variance_sum_q <= variance_sum_q + ACC_W'(variance_q[STAT_W-1:0]);
+        end
+        mean_square_sum_q <= mean_square_sum_q + ACC_W'(variance_mean_square_q);
+      end
+    end
+  end
+
+  always_comb begin
+    busy = mean_square_held_q || square_held_q || variance_valid_q;
+    for (int i = 0; i < SNAP_READ_LATENCY; i++) begin
+      busy = busy || tag_q[i].valid;
+    end
+    for (int i = 0; i < MEAN_STAGES; i++) begin
+      busy = busy || mean_tag_q[i].valid;
+    end
+  end
+
+  // out-of-band products by shift and add
+  // Each step adds into the upper half and shifts the product right, so the adder is only as wide
+  // as the sum and not as the product.
+  logic signed [    ACC_W:0] band_high_upper_q;
+  logic signed [    ACC_W:0] band_low_upper_q;
+  logic        [RATIO_W-1:0] band_high_lower_q;
+  logic        [RATIO_W-1:0] band_low_lower_q;
+  logic signed [    ACC_W:0] band_high_sum;
+  logic signed [    ACC_W:0] band_low_sum;
+  prod_t                     band_high;
+  prod_t                     band_low;
+  logic                      product_load;
+
+  assign product_load = state_q == STATE_READ && state_d == STATE_PRODUCT;
+  assign band_high_sum = band_high_upper_q + (band_high_lower_q[0] ? (ACC_W + 1)'(diff2_sum_q) : '0);
+  assign band_low_sum = band_low_upper_q + (band_low_lower_q[0] ? (ACC_W + 1)'(diff_sum_q) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_step_q    <= '0;
+      band_high_upper_q <= '0;
+      band_low_upper_q  <= '0;
+      band_high_lower_q <= '0;
+      band_low_lower_q  <= '0;
+    end else if (product_load) begin
+      product_step_q    <= '0;
+      band_high_upper_q <= '0;
+      band_low_upper_q  <= '0;
+      band_high_lower_q <= RATIO_W'(pair_count_q);
+      band_low_lower_q  <= RATIO_W'(cfg_i.oob_ratio * triple_count_q);
+    end else if (state_q == STATE_PRODUCT) begin
+      product_step_q    <= product_step_q + 1'b1;
+      band_high_upper_q <= band_high_sum >>> 1;
+      band_low_upper_q  <= band_low_sum >>> 1;
+      band_high_lower_q <= {band_high_sum[0], band_high_lower_q[RATIO_W-1:1]};
+      band_low_lower_q  <= {band_low_sum[0], band_low_lower_q[RATIO_W-1:1]};
+    end
+  end
+
+  assign band_high = prod_t'($signed({band_high_upper_q, band_high_lower_q})) <<< 8;
+  assign band_low  = prod_t'($signed({band_low_upper_q, band_low_lower_q}));
+
+  // limits of the clipping and silent tests
+  logic [  CLIP_W-1:0] clip_limit_q;
+  logic [LAMBDA_W-1:0] lambda_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clip_limit_q <= '0;
+      lambda_q     <= '0;
+    end else begin
+      clip_limit_q <= (CLIP_W'(included_count_q) << (6'(LOG2_P) + 6'(period_i.window_log2)))
+          >> cfg_i.clip_shift;
+      lambda_q <= LAMBDA_W'(included_count_q * cfg_i.silent_limit) << LAMBDA_SHIFT;
+    end
+  end
+
+  // judged reasons
+  logic sat_done_q;
+  logic clip_q;
+  logic silent_q;
+  logic dc_q;
+  logic band_q;
+  logic low_variance;
+
+  assign low_variance = variance_sum_q < ACC_W'(lambda_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_done_q <= 1'b0;
+      clip_q     <= 1'b0;
+      silent_q   <= 1'b0;
+      dc_q       <= 1'b0;
+      band_q     <= 1'b0;
+    end else if (start) begin
+      sat_done_q <= 1'b0;
+      clip_q     <= 1'b0;
+      silent_q   <= 1'b0;
+      dc_q       <= 1'b0;
+      band_q     <= 1'b0;
+    end else if (state_q == STATE_JUDGE) begin
+      sat_done_q <= sat_q;
+      clip_q     <= overrange_sum_q > acc_t'(clip_limit_q);
+      silent_q   <= low_variance && mean_square_sum_q < ACC_W'(lambda_q);
+      dc_q       <= low_variance && mean_square_sum_q >= ACC_W'(lambda_q);
+      band_q     <= band_high > band_low;
+    end
+  end
+
+  // verdict in the order of the reasons
+  chan_t parity_chan;
+
+  always_comb begin
+    parity_chan = '0;
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (parity_q[c]) begin
+        parity_chan = chan_t'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    verdict_o.done   = state_q == STATE_DONE;
+    verdict_o.valid  = 1'b0;
+    verdict_o.reason = log_code_e'('0);
+    verdict_o.chan   = '0;
+    if (gap_q) begin
+      verdict_o.reason = LOG_WINDOW_GAP;
+    end else if (token_q) begin
+      verdict_o.reason = LOG_WINDOW_TOKEN;
+    end else if (bypass_q) begin
+      verdict_o.reason = LOG_WINDOW_BYPASS;
+    end else if (parity_q != '0) begin
+      verdict_o.reason = LOG_WINDOW_PARITY;
+      verdict_o.chan   = parity_chan;
+    end else if (sat_done_q) begin
+      verdict_o.reason = LOG_WINDOW_SATURATION;
+    end else if (clip_q) begin
+      verdict_o.reason = LOG_WINDOW_CLIP;
+    end else if (silent_q) begin
+      verdict_o.reason = LOG_WINDOW_SILENT;
+    end else if (dc_q) begin
+      verdict_o.reason = LOG_WINDOW_DC;
+    end else if (band_q) begin
+      verdict_o.reason = LOG_WINDOW_OUT_OF_BAND;
+    end else begin
+      verdict_o.valid = verdict_o.done;
+    end
+  end
+
+`ifndef SYNTHESIS
+  `SCO_ASSERT(
+      read_after_snapshot_a,
+      snap_req_o.valid |-> period_i.phase == PHASE_SOLVE && period_i.count >= COUNT_FRAME_W'(SNAP_READY_CYCLE))
+  `SCO_ASSERT(
+      verdict_budget_a,
+      period_i.phase == PHASE_SOLVE && period_i.count == COUNT_FRAME_W'(VERDICT_BUDGET - 1) |-> verdict_o.done)
+  `SCO_ASSERT(response_present_a, response.valid |-> snap_rsp_i.valid)
+  `SCO_ASSERT(square_not_lost_a, square_load |-> !square_held_q || pair_ready)
+  `SCO_ASSERT(mean_square_not_lost_a, mean_load |-> !mean_square_held_q || pair_ready)
+  `SCO_ASSERT(pair_same_slot_a, pair_ready |-> mean_square_slot_q == square_slot_q)
+  `SCO_ASSERT(mean_in_range_a,
+              mean_tag_q[2].valid |-> magnitude_q != MAG_MAX || mean_tag_q[2].included == 1'b0)
+  `SCO_ASSERT_KNOWN(verdict_known_a, verdict_o)
+  `SCO_ASSERT_KNOWN(request_known_a, snap_req_o.valid)
+  `SCO_COVER(late_token_c, verdict_o.done && token_q && !$past(token_q))
+  `SCO_COVER(band_c, verdict_o.done && verdict_o.reason == LOG_WINDOW_OUT_OF_BAND)
+  `SCO_COVER(silent_c, verdict_o.done && verdict_o.reason == LOG_WINDOW_SILENT)
+`endif
+
+endmodule
