@@ -8,8 +8,10 @@ from .fixed import make_entry
 from .generation import Generation, StimulusError
 from .pipeline import DRAIN, FLIP_GUARD, LOCK_GUARD, Pipeline
 from .plant import BandNoise, Multitone, Plant, dbfs_amplitude, reference_errors
-from .stimulus import (Apb, Flip, Frame, Gen, OverrangeClear, Ready, Reset, StuckThreshold, TableClear,
-                       TableLock, TableRead, TableVerify, TableWrite)
+from .period import decision_points
+from .stimulus import (Apb, CfgSet, Ctrl, FaultClear, Flip, Frame, Gen, OverrangeClear, Ready, Reset,
+                       ShadowWrite, StuckThreshold, SwReq, TableClear, TableLock, TableRead, TableVerify,
+                       TableWrite)
 from .tables import WRITER_APB, WRITER_SOLVER
 
 WRITERS = {"solver": WRITER_SOLVER, "apb": WRITER_APB}
@@ -38,6 +40,11 @@ class Case:
     expected: object = None
     pipeline: object = None
     measures: list = field(default_factory=list)
+    core: object = None
+    snapshots: list = field(default_factory=list)
+    window_tone: float = None
+    spur_limit: float = None
+    window_measure: bool = False
 
 
 class RandomCodes:
@@ -149,6 +156,15 @@ class CaseBuilder:
         self.contents = {}
         self.measures = []
         self.signal = RandomCodes(build, {}, self.rng)
+        self.cycle = 0
+        self.frame_cycles = []
+        self.frame_valid = []
+        self.segments = [[0, None]]
+        self.window_changes = [(0, 16)]
+        self.snapshot_changes = []
+        self.window_tone = None
+        self.spur_limit = None
+        self.window_measure = False
 
     def _plant(self, spec):
         build = self.build
@@ -208,7 +224,9 @@ class CaseBuilder:
         self._idle(DRAIN + 8)
         self._guard_flips()
         return Case(name=self.spec["name"], build=self.build, level=self.level, seed=self.seed,
-                    commands=self.commands, measures=self.measures)
+                    commands=self.commands, measures=self.measures, snapshots=self.snapshot_changes,
+                    window_tone=self.window_tone, spur_limit=self.spur_limit,
+                    window_measure=self.window_measure)
 
     def _positions(self, spec, frames):
         if spec is None:
@@ -253,7 +271,10 @@ class CaseBuilder:
                           token=self.token_next)
             self.token_next = False
             self.commands.append(frame)
+            self.frame_cycles.append(self.cycle)
+            self.frame_valid.append(frame.valid)
             self.frames += 1
+            self.cycle += 1
             self.sample += lanes
         for index in sorted(key for key in ready_low if key >= frames):
             self.commands += ready_low[index]
@@ -285,6 +306,9 @@ class CaseBuilder:
         if self.token_next:
             raise StimulusError("reset while a token waits for its frame")
         self.commands.append(Reset(step.get("cycles", 1)))
+        self.segments[-1][1] = self.cycle
+        self.cycle += step.get("cycles", 1) + 2
+        self.segments.append([self.cycle, None])
         for write, address, data in step.get("apb", []):
             self.commands.append(Apb(bool(write), address, data))
 
@@ -296,6 +320,81 @@ class CaseBuilder:
 
     def _step_apb(self, step):
         self.commands.append(Apb(bool(step.get("write", 0)), step.get("address", 0), step.get("data", 0)))
+
+    def _core_only(self, step):
+        if self.level != "core":
+            raise StimulusError(f"step {step.get('do')} is core level only")
+
+    def _step_cfg(self, step):
+        self._core_only(step)
+        for name, value in step.items():
+            if name == "do":
+                continue
+            self.commands.append(CfgSet(name, int(value)))
+            if name == "window_log2":
+                self.window_changes.append((self.cycle, int(value)))
+
+    def _step_ctrl(self, step):
+        self._core_only(step)
+        state = getattr(self, "ctrl_state", dict(adapt_en=False, bypass_lut=False, bypass_ogain=False,
+                                                 bypass_skew=False))
+        for name in state:
+            if name in step:
+                state[name] = bool(step[name])
+        self.ctrl_state = state
+        self.commands.append(Ctrl(**state))
+
+    def _step_swreq(self, step):
+        self._core_only(step)
+        lanemap = step.get("map_apply")
+        self.commands.append(SwReq(map_apply=lanemap is not None,
+                                   lanemap=None if lanemap is None else tuple(tile(lanemap, self.build.channels)),
+                                   commit=bool(step.get("commit", False)),
+                                   spare_commit="spare_commit" in step,
+                                   spare_chan=int(step.get("spare_commit", 0))))
+
+    def _step_shadow(self, step):
+        self._core_only(step)
+        kinds = {"offset": 0, "gain": 1, "skew": 2}
+        self.commands.append(ShadowWrite(kinds[step["kind"]], int(step["chan"]), int(step["value"])))
+
+    def _step_fclear(self, step):
+        self._core_only(step)
+        self.commands.append(FaultClear(int(step["mask"])))
+
+    def _step_snapshots(self, step):
+        self._core_only(step)
+        self.snapshot_changes.append((self.cycle, bool(step.get("enable", True))))
+
+    def decisions(self):
+        return decision_points(self.frame_cycles, self.frame_valid, self.segments, self.window_changes)
+
+    def _step_windows(self, step):
+        self._core_only(step)
+        if "signal" in step:
+            self.signal = self._signal(step["signal"])
+        measure = step.get("measure")
+        if "spur_limit_dbfs" in step:
+            self.spur_limit = float(step["spur_limit_dbfs"])
+        if measure:
+            self.window_measure = True
+            tone = getattr(getattr(self.signal, "analog", None), "frequencies", None)
+            self.window_tone = float(tone[0]) if tone is not None else None
+            if isinstance(measure, dict) and "spur_limit_dbfs" in measure:
+                self.spur_limit = float(measure["spur_limit_dbfs"])
+            measure = None
+        step = {key: value for key, value in step.items() if key != "measure"}
+        target = len([d for d in self.decisions() if d < self.cycle]) + step.get("count", 1)
+        while True:
+            points = self.decisions()
+            if len([d for d in points if d < self.cycle]) >= target:
+                break
+            upcoming = [d for d in points if d >= self.cycle]
+            if upcoming:
+                self._emit(upcoming[0] - self.cycle + 1, step)
+            else:
+                # until settle 0 shows, so the step ends exactly at a decision point
+                self._emit(32, {key: value for key, value in step.items() if key != "gaps"})
 
     def _step_generation(self, step):
         build = self.build
@@ -474,6 +573,16 @@ class CaseBuilder:
 
 def build_case(build, spec):
     case = CaseBuilder(build, spec).build_case()
+    if case.level == "core":
+        from .core import CoreModel
+        core = CoreModel(build)
+        core.snapshot_changes = case.snapshots
+        core.measure_tone = case.window_tone
+        core.measuring = case.window_measure
+        core.run(case.commands)
+        case.expected = core.expected()
+        case.core = core
+        return case
     pipeline = Pipeline(build, case.level)
     case.expected = pipeline.run(case.commands)
     case.pipeline = pipeline

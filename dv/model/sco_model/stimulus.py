@@ -139,6 +139,80 @@ class Comment:
 
 
 @dataclass
+class FrameBlock:
+    codes: np.ndarray
+    valid: np.ndarray
+    overrange: np.ndarray
+
+    def __len__(self):
+        return len(self.valid)
+
+    def line(self, build):
+        digits = build.code_digits
+        weights = np.left_shift(1, np.arange(build.lanes, dtype=object))
+        lines = []
+        for index in range(len(self.valid)):
+            bits = int(np.dot(self.overrange[index].astype(object), weights))
+            codes = " ".join(f"{int(code):0{digits}x}" for code in self.codes[index])
+            lines.append(f"frame {int(self.valid[index])} 0 {bits:0{build.lanes // 4}x} {codes}")
+        return "\n".join(lines)
+
+
+@dataclass
+class CfgSet:
+    name: str
+    value: int
+
+    def line(self, build):
+        return f"cfg {self.name} {self.value}"
+
+
+@dataclass
+class Ctrl:
+    adapt_en: bool
+    bypass_lut: bool
+    bypass_ogain: bool
+    bypass_skew: bool
+
+    def line(self, build):
+        return (f"ctrl {int(self.adapt_en)} {int(self.bypass_lut)} {int(self.bypass_ogain)} "
+                f"{int(self.bypass_skew)}")
+
+
+@dataclass
+class SwReq:
+    map_apply: bool = False
+    lanemap: tuple = None
+    commit: bool = False
+    spare_commit: bool = False
+    spare_chan: int = 0
+
+    def line(self, build):
+        lanemap = self.lanemap if self.lanemap is not None else range(build.channels)
+        slots = " ".join(f"{int(chan):x}" for chan in lanemap)
+        return (f"swreq {int(self.map_apply)} {int(self.commit)} {int(self.spare_commit)} "
+                f"{self.spare_chan:x} {slots}")
+
+
+@dataclass
+class ShadowWrite:
+    kind: int
+    chan: int
+    value: int
+
+    def line(self, build):
+        return f"shadow {self.kind} {self.chan:x} {self.value}"
+
+
+@dataclass
+class FaultClear:
+    mask: int
+
+    def line(self, build):
+        return f"fclear {self.mask:x}"
+
+
+@dataclass
 class Expected:
     valid: np.ndarray
     tuser: list

@@ -17,8 +17,31 @@ def write_vectors(build, case_path, out):
     write_stimulus(out / "stim.txt", build, case.commands, header)
     overruns = int(case.expected.overrun.sum())
     write_expected(out / "expect.txt", case.expected, header + [f"overruns {overruns}"])
-    write_counters(out / "counters.txt", case.expected.counters, header)
+    if case.level == "core":
+        with open(out / "events.txt", "w") as events:
+            for text in header:
+                events.write(f"# {text}\n")
+            for line in case.core.event_lines():
+                events.write(line + "\n")
+    else:
+        write_counters(out / "counters.txt", case.expected.counters, header)
     return case
+
+
+def core_report(case, limit=None):
+    failed = False
+    for record in case.core.windows:
+        verdict = "valid" if record.verdict.valid else f"reason {record.verdict.reason:02x}"
+        event = record.outcome.event
+        text = (f"  window {record.period.index}: decision {record.period.decision}, {verdict}, "
+                f"metric {record.metric}, row {event.row}")
+        if record.spur is not None:
+            text += f", {record.spur.summary()}"
+            if limit is not None and record.spur.worst[2] > limit:
+                text += f" above {limit} dBFS"
+                failed = True
+        print(text)
+    return failed
 
 
 def main(argv=None):
@@ -27,6 +50,10 @@ def main(argv=None):
     parser.add_argument("--case", required=True, help="scenario file")
     parser.add_argument("--out", required=True, help="output folder")
     args = parser.parse_args(argv)
+
+    if load_case(args.case).get("level") == "solver":
+        from . import solver_vectors
+        return solver_vectors.main(["--build", args.build, "--case", args.case, "--out", args.out])
 
     build = Build.parse(args.build)
     try:
@@ -37,6 +64,10 @@ def main(argv=None):
 
     frames = sum(isinstance(command, Frame) for command in case.commands)
     expected = case.expected
+    if case.level == "core":
+        print(f"{case.name} [{build}]: {frames} frames, {int(expected.valid.sum())} valid outputs, "
+              f"{int(expected.overrun.sum())} overruns, {len(case.core.windows)} decision points")
+        return 1 if core_report(case, case.spur_limit) else 0
     print(f"{case.name} [{build}]: {frames} frames, {int(expected.valid.sum())} valid outputs, "
           f"{int(expected.overrun.sum())} overruns, {int(expected.counters.stuck.any(axis=1).sum())} "
           f"frames with a stuck lane")

@@ -10,7 +10,8 @@ from sco_model.stimulus import Frame, Gen, Reset, read_counters, read_expected, 
 from sco_model.vectors import write_vectors
 
 CASES = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases"
-NAMES = sorted(path.stem for path in CASES.glob("*.toml"))
+NAMES = sorted(path.stem for path in CASES.glob("*.toml")
+               if load_case(path).get("level", "datapath") in ("datapath", "top"))
 BUILDS = ["16,12", "8,12", "4,12", "16,10", "16,14", "4,10"]
 
 

@@ -1,0 +1,211 @@
+from dataclasses import dataclass
+
+from .stats import FLAG_SATURATED, STAT_DIFF, STAT_DIFF2, STAT_OVERRANGE, STAT_SQUARE, STAT_SUM, rnd
+
+LOG_WINDOW_OUT_OF_BAND = 0x01
+LOG_WINDOW_CLIP = 0x02
+LOG_WINDOW_SILENT = 0x03
+LOG_WINDOW_DC = 0x04
+LOG_WINDOW_SATURATION = 0x05
+LOG_WINDOW_PARITY = 0x06
+LOG_WINDOW_GAP = 0x07
+LOG_WINDOW_BYPASS = 0x08
+LOG_WINDOW_TOKEN = 0x09
+LOG_WINDOW_EXCLUSION = 0x0A
+LOG_WINDOW_SPREAD = 0x0B
+LOG_EXCLUDE_STUCK = 0x18
+LOG_EXCLUDE_DEAD = 0x19
+LOG_KIND_HOLD = 0x1A
+LOG_KIND_BOUND = 0x1B
+LOG_ROLLBACK_METRIC = 0x20
+LOG_ROLLBACK_TIMEOUT = 0x21
+LOG_ROLLBACK_CANCEL = 0x22
+LOG_TABLE_RETIRE = 0x23
+LOG_FAULT_ROLLBACKS = 0x30
+LOG_FAULT_BOUND = 0x31
+LOG_FAULT_ARITHMETIC = 0x32
+LOG_FAULT_VERIFY = 0x33
+LOG_FAULT_EXCLUSION = 0x34
+LOG_FAULT_OVERRUN = 0x35
+
+FAULT_ROLLBACKS = 0
+FAULT_BOUND = 1
+FAULT_ARITHMETIC = 2
+FAULT_VERIFY = 3
+FAULT_EXCLUSION = 4
+FAULT_OVERRUN = 5
+NUM_FAULTS = 6
+FAULT_CODES = (LOG_FAULT_ROLLBACKS, LOG_FAULT_BOUND, LOG_FAULT_ARITHMETIC, LOG_FAULT_VERIFY,
+               LOG_FAULT_EXCLUSION, LOG_FAULT_OVERRUN)
+
+NUM_KINDS = 3
+
+
+@dataclass
+class Verdict:
+    valid: bool
+    reason: int = 0
+    chan: int = 0
+
+
+@dataclass
+class WindowEvents:
+    gap: bool = False
+    token: bool = False
+    bypass: bool = False
+    parity_chan: int = None
+
+
+def slot_moments(build, full, window_log2):
+    shift = (build.lanes_per_channel.bit_length() - 1) + window_log2 + 2
+    means = [rnd(full[s][STAT_SUM], shift) for s in range(build.channels)]
+    variances = [max(0, full[s][STAT_SQUARE] - means[s] * means[s]) for s in range(build.channels)]
+    return means, variances
+
+
+def snapshot_reason(build, cfg, full, flags, included, window_log2):
+    """Reasons 6 to 10, from the full snapshot and its flags."""
+    channels = build.channels
+    members = [s for s in range(channels) if included[s]]
+    pairs = [s for s in members if included[s - 1]]
+    triples = [s for s in pairs if included[s - 2]]
+    count = len(members)
+
+    if any(flags[s] & FLAG_SATURATED for s in members):
+        return LOG_WINDOW_SATURATION
+
+    clipped = sum(full[s][STAT_OVERRANGE] for s in members)
+    if clipped > (count * build.lanes_per_channel << window_log2) >> cfg["clip_shift"]:
+        return LOG_WINDOW_CLIP
+
+    means, variances = slot_moments(build, full, window_log2)
+    limit = count * cfg["silent_limit"] << (40 - 2 * build.code_width)
+    power = sum(variances[s] for s in members)
+    level = sum(means[s] * means[s] for s in members)
+    if power < limit:
+        return LOG_WINDOW_SILENT if level < limit else LOG_WINDOW_DC
+
+    second = sum(full[s][STAT_DIFF2] for s in triples)
+    first = sum(full[s][STAT_DIFF] for s in pairs)
+    if 256 * len(pairs) * second > cfg["oob_ratio"] * len(triples) * first:
+        return LOG_WINDOW_OUT_OF_BAND
+    return 0
+
+
+def window_verdict(build, cfg, snapshot, included, window_log2, events):
+    if events.gap:
+        return Verdict(False, LOG_WINDOW_GAP)
+    if events.token:
+        return Verdict(False, LOG_WINDOW_TOKEN)
+    if events.bypass:
+        return Verdict(False, LOG_WINDOW_BYPASS)
+    if events.parity_chan is not None:
+        return Verdict(False, LOG_WINDOW_PARITY, events.parity_chan)
+    reason = snapshot_reason(build, cfg, snapshot.full, snapshot.flags, included, window_log2)
+    if reason:
+        return Verdict(False, reason)
+    return Verdict(True)
+
+
+class FaultRegister:
+    """FAULT bits. Events and clears of cycle t act at the edge that ends t."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.bits = 0
+        self.edges = {}
+
+    def event(self, cycle, bit):
+        self.edges.setdefault(cycle, [0, 0])[0] |= 1 << bit
+
+    def clear(self, cycle, mask):
+        self.edges.setdefault(cycle, [0, 0])[1] |= mask
+
+    def advance(self, cycle):
+        # bits as seen in cycle
+        for edge in sorted(t for t in self.edges if t < cycle):
+            events, clear = self.edges.pop(edge)
+            self.bits = (self.bits & ~clear) | events
+        return self.bits
+
+    @property
+    def frozen(self):
+        return self.bits != 0
+
+
+class EventLog:
+    """Pending bits in the order of the event table, one entry written per cycle."""
+
+    def __init__(self, build, window_index):
+        self.build = build
+        self.window_index = window_index
+        self.reset()
+
+    def reset(self):
+        self.pending = {}
+        self.arrivals = {}
+        self.cursor = 0
+        self.written = []
+        self.lost = 0
+
+    def keys(self):
+        channels = self.build.channels
+        window = 0
+        exclusion = 1
+        hold = exclusion + channels
+        bound = hold + NUM_KINDS
+        rollback = bound + NUM_KINDS
+        retire = rollback + 1
+        run = retire + channels
+        fault = run + 1
+        return dict(window=window, exclusion=exclusion, hold=hold, bound=bound, rollback=rollback,
+                    retire=retire, run=run, fault=fault)
+
+    def raise_event(self, cycle, key, code, chan=0):
+        self.arrivals.setdefault(cycle, []).append((key, code, chan))
+
+    def window(self, cycle, code, chan=0):
+        self.raise_event(cycle, self.keys()["window"], code, chan)
+
+    def coef_events(self, cycle, event):
+        keys = self.keys()
+        for kind in range(NUM_KINDS):
+            if event.kind_hold[kind]:
+                self.raise_event(cycle, keys["hold"] + kind, LOG_KIND_HOLD, kind)
+        for kind in range(NUM_KINDS):
+            if event.bound_hit[kind]:
+                self.raise_event(cycle, keys["bound"] + kind, LOG_KIND_BOUND, kind)
+        if event.rollback:
+            self.raise_event(cycle, keys["rollback"], event.rollback_code, event.rollback_chan)
+        for chan, retired in enumerate(event.retire or []):
+            if retired:
+                self.raise_event(cycle, keys["retire"] + chan, LOG_TABLE_RETIRE, chan)
+
+    def fault(self, cycle, bit, chan=0):
+        self.raise_event(cycle, self.keys()["fault"] + bit, FAULT_CODES[bit], chan)
+
+    def run_until(self, end):
+        # write every entry due before cycle end; arrivals in cycle c are pending from c + 1
+        while True:
+            due = [c for c in self.arrivals if c < end]
+            if not self.pending and not due:
+                self.cursor = max(self.cursor, end)
+                return
+            if not self.pending:
+                self.cursor = max(self.cursor, min(due) + 1)
+            if self.cursor >= end:
+                return
+            cycle = self.cursor
+            for arrival in sorted(c for c in self.arrivals if c < cycle):
+                for key, code, chan in self.arrivals.pop(arrival):
+                    if key in self.pending:
+                        self.lost += 1
+                    else:
+                        self.pending[key] = (code, chan)
+            if self.pending:
+                key = min(self.pending)
+                code, chan = self.pending.pop(key)
+                self.written.append((cycle, code, chan, self.window_index(cycle)))
+            self.cursor = cycle + 1
