@@ -1,0 +1,1 @@
+dv/tb/solver/tb_solver.sv
