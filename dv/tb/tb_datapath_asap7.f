@@ -13,6 +13,6 @@ rtl/sco_skew_pass.sv
 rtl/sco_skew.sv
 rtl/sco_egress.sv
 rtl/sco_datapath.sv
-rtl/sco_top.sv
 dv/tb/sco_tb_pkg.sv
+dv/tb/sco_generation_check.sv
 dv/tb/tb_datapath.sv

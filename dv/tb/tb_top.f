@@ -1,3 +1,4 @@
 -f rtl/sco_top.f
 dv/tb/sco_tb_pkg.sv
+dv/tb/sco_generation_check.sv
 dv/tb/tb_top.sv

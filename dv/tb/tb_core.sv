@@ -1,0 +1,262 @@
+`ifndef SCO_CORE_LUTPOOL
+`define SCO_CORE_LUTPOOL dut.u_datapath.u_lutpool
+`endif
+
+module tb_core;
+
+  timeunit 1ps;
+  timeprecision 1ps;
+
+  import sco_pkg::*;
+  import sco_tb_pkg::*;
+  import sco_core_tb_pkg::*;
+
+  localparam int unsigned HALF_PERIOD = 1250;
+  localparam int unsigned SAMPLE_DELAY = 625;
+  localparam int unsigned RAM_BIT_W = $clog2(2 * ENTRY_W);
+
+  logic                              clk;
+  logic                              rst_n;
+  logic                              rst_sync_n;
+  logic                              adc_valid;
+  code_t [NUM_LANES-1:0]             adc_code;
+  logic [NUM_LANES-1:0]              adc_ovr;
+  logic                              tvalid;
+  logic                              tready;
+  logic [TDATA_W-1:0]                tdata;
+  logic [TUSER_W-1:0]                tuser;
+  cal_cfg_t                          cfg;
+  ctrl_t                             ctrl;
+  sw_req_t                           sw_req;
+  logic                              sw_taken;
+  logic                              sw_cancel;
+  shadow_wr_t                        shadow_wr;
+  logic [NUM_FAULTS-1:0]             fault_clear;
+  logic                              overrange_clear;
+  stats_req_t                        snap_req;
+  logic                              snap_gnt;
+  stats_rsp_t                        snap_rsp;
+  tbl_req_t                          tbl_req;
+  logic                              tbl_ready;
+  tbl_rsp_t                          tbl_rsp;
+  logic                              tbl_refused;
+  logic                              spare_clear;
+  logic                              verify_start;
+  spare_status_t                     spare_status;
+  logic [NUM_LANES-1:0]              stuck;
+  logic [NUM_LANES-1:0][COUNT_W-1:0] overrange_count;
+  logic [NUM_CHANNELS-1:0]           parity_chan;
+  logic                              overrun;
+  core_status_t                      status;
+  generation_t                       generation;
+  coef_bank_t                        shadow;
+  coef_bank_t                        active;
+  coef_bank_t                        lastgood;
+  logic                              token;
+  verdict_t                          verdict;
+  coef_event_t                       coef_event;
+  log_event_t                        log_entry;
+
+  sco_core_bench bench;
+  logic [NUM_CHANNELS-1:0] parity_history [HISTORY_DEPTH];
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(HALF_PERIOD) clk = ~clk;
+    end
+  end
+
+  // same reset timing as the top level
+  sco_rst_sync u_rst_sync (
+    .clk_i (clk),
+    .rst_ni(rst_n),
+    .rst_no(rst_sync_n)
+  );
+
+  sco_core dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_sync_n),
+    .adc_valid_i      (adc_valid),
+    .adc_code_i       (adc_code),
+    .adc_ovr_i        (adc_ovr),
+    .m_axis_tvalid_o  (tvalid),
+    .m_axis_tready_i  (tready),
+    .m_axis_tdata_o   (tdata),
+    .m_axis_tuser_o   (tuser),
+    .cfg_i            (cfg),
+    .ctrl_i           (ctrl),
+    .sw_req_i         (sw_req),
+    .sw_taken_o       (sw_taken),
+    .sw_cancel_o      (sw_cancel),
+    .shadow_wr_i      (shadow_wr),
+    .fault_clear_i    (fault_clear),
+    .overrange_clear_i(overrange_clear),
+    .snap_req_i       (snap_req),
+    .snap_gnt_o       (snap_gnt),
+    .snap_rsp_o       (snap_rsp),
+    .tbl_req_i        (tbl_req),
+    .tbl_ready_o      (tbl_ready),
+    .tbl_rsp_o        (tbl_rsp),
+    .tbl_refused_o    (tbl_refused),
+    .spare_clear_i    (spare_clear),
+    .verify_start_i   (verify_start),
+    .spare_status_o   (spare_status),
+    .stuck_o          (stuck),
+    .overrange_count_o(overrange_count),
+    .parity_chan_o    (parity_chan),
+    .overrun_o        (overrun),
+    .status_o         (status),
+    .generation_o     (generation),
+    .shadow_o         (shadow),
+    .active_o         (active),
+    .lastgood_o       (lastgood),
+    .token_o          (token),
+    .verdict_o        (verdict),
+    .event_o          (coef_event),
+    .log_o            (log_entry)
+  );
+
+  // parity flips, one generate branch per table because the RAM path needs constant indices
+  event flip_event;
+  int unsigned flip_table;
+  logic [PAIR_W-1:0] flip_address;
+  logic [RAM_BIT_W-1:0] flip_bit;
+
+  for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : gen_flip
+    always @(flip_event) begin
+      if (flip_table == table_index) begin
+        `SCO_CORE_LUTPOOL.gen_table[table_index].u_ram.flip(flip_address, flip_bit);
+      end
+    end
+  end
+
+  function automatic int history_index(longint cycle);
+    return int'(cycle % longint'(HISTORY_DEPTH));
+  endfunction
+
+  // parity flags per channel, checked against TUSER when the frame leaves
+  function automatic void check_parity(sco_expected_frame entry);
+    logic [NUM_CHANNELS-1:0] expected;
+    logic [NUM_CHANNELS-1:0] seen;
+    if (entry == null || entry.lost || !entry.expected.valid || !tready) begin
+      return;
+    end
+    expected = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (entry.expected.user[NUM_LANES + lane]) begin
+        expected[entry.lanemap[lane % NUM_CHANNELS]] = 1'b1;
+      end
+    end
+    seen = parity_history[history_index(entry.drive_cycle + longint'(PARITY_LATENCY))];
+    if (seen !== expected) begin
+      bench.tally.fail($sformatf("%s frame %0d (stim.txt:%0d) cycle %0d parity_chan_o expected %h seen %h",
+                                 bench.directory, entry.frame_index, entry.line,
+                                 entry.drive_cycle + longint'(PARITY_LATENCY), expected, seen));
+    end
+  endfunction
+
+  // inputs change at the falling edge and outputs are sampled a quarter period later
+  initial begin
+    string directory;
+    string capture_path;
+    int watchdog;
+    beat_t seen;
+    core_outputs_t outputs;
+    sco_expected_frame entry;
+    longint drive_time;
+
+    if (!$value$plusargs("vectors=%s", directory)) begin
+      $fatal(1, "missing +vectors=DIR");
+    end
+    if (!$value$plusargs("capture=%s", capture_path)) begin
+      capture_path = "";
+    end
+    if (!$value$plusargs("watchdog=%d", watchdog)) begin
+      watchdog = 100000;
+    end
+    bench = new(directory);
+    if (!bench.open(capture_path)) begin
+      $fatal(1, "cannot open the vectors in %s", directory);
+    end
+
+    forever begin
+      drive_time = $time;
+      bench.plan();
+
+      // rst_n may start low from the random initial state, which gives no falling edge, so
+      // raise it for one step to be sure the power-on reset clears the synchronizer
+      if (bench.cycle == 0) begin
+        rst_n = 1'b1;
+        #1;
+      end
+      rst_n = bench.rst_n;
+      adc_valid = bench.frame.valid;
+      adc_code = bench.frame.code;
+      adc_ovr = bench.frame.overrange;
+      tready = bench.ready;
+      cfg = bench.cfg;
+      ctrl = bench.ctrl;
+      sw_req = bench.request;
+      shadow_wr = bench.shadow;
+      fault_clear = bench.fault_clear;
+      overrange_clear = bench.overrange_clear;
+      spare_clear = bench.clear;
+      snap_req = bench.snap_request;
+      bench.spare.drive(bench.port_enable(), tbl_req, verify_start);
+      foreach (bench.flips[index]) begin
+        flip_table = bench.flips[index].table_index;
+        flip_address = PAIR_W'(bench.flips[index].entry >> 1);
+        flip_bit = RAM_BIT_W'((bench.flips[index].entry & 1) * ENTRY_W
+                              + bench.flips[index].bit_index);
+        ->flip_event;
+        #1;
+      end
+
+      #(longint'(SAMPLE_DELAY) - ($time - drive_time));
+      parity_history[history_index(bench.cycle)] = parity_chan;
+      seen.valid = tvalid;
+      seen.user = tuser;
+      seen.data = tdata;
+      entry = bench.stream.sample(bench.cycle, seen, tready, 1'b1, overrun, bench.reset_start);
+      if (!bench.reset_start) begin
+        check_parity(entry);
+      end
+      bench.spare.sample(bench.cycle, tbl_ready, tbl_rsp, tbl_refused, spare_status,
+                         spare_status.locked, bench.reset_start);
+      bench.snaps.sample(bench.cycle, snap_gnt, snap_rsp, bench.reset_start);
+      if (bench.cycle > 0) begin
+        bench.counters.sample(bench.cycle, stuck, overrange_count);
+      end
+      outputs.token = token;
+      outputs.generation = generation;
+      outputs.event_seen = coef_event;
+      outputs.verdict = verdict;
+      outputs.log_entry = log_entry;
+      outputs.status = status;
+      outputs.shadow = shadow;
+      outputs.active = active;
+      outputs.lastgood = lastgood;
+      outputs.taken = sw_taken;
+      outputs.cancel = sw_cancel;
+      bench.sample_outputs(outputs);
+
+      if (bench.finished()) begin
+        break;
+      end
+      if (bench.stalled(watchdog)) begin
+        $display("FAIL %s watchdog expired after %0d cycles without progress", directory,
+                 watchdog);
+        bench.tally.record(1'b0);
+        break;
+      end
+      @(negedge clk);
+    end
+
+    if (!bench.summary()) begin
+      $fatal(1, "tb_core failed");
+    end
+    $finish;
+  end
+
+endmodule
