@@ -8,7 +8,15 @@ include tools/tools.mk
 
 export SCO_SIM_RUN := $(SIM_RUN)
 
-.PHONY: all ci lint test elab formal mutants model-test synth pnr clean
+# Verilator's C++ goes through ccache where it is installed. A mutant changes nearly
+# every generated file, but the unmutated builds that start make mutants repeat those
+# of make test and come from the cache.
+ifneq ($(shell command -v ccache),)
+VERILATOR_CACHE = OBJCACHE=ccache CCACHE_DIR=$(CURDIR)/build/ccache CCACHE_NOHASHDIR=1 \
+  CCACHE_SLOPPINESS=pch_defines,time_macros
+endif
+
+.PHONY: all ci lint test test-long elab formal mutants model-test model-targets synth pnr clean
 
 all: lint test elab
 
@@ -38,7 +46,14 @@ model-test:
 	cd dv/model && python3 -m pytest -q tests
 
 test: model-test
-	python3 dv/run_tests.py --jobs $(NPROC)
+	$(VERILATOR_CACHE) python3 dv/run_tests.py --jobs $(NPROC)
+
+# the target runs of hours, outside continuous integration
+test-long:
+	$(VERILATOR_CACHE) python3 dv/run_tests.py --long --jobs $(NPROC)
+
+model-targets:
+	cd dv/model && python3 targets.py --window-log2 16 --windows 16 --seeds 1,2,3
 
 # synthesis reads the whole design, no latch, loop, undriven or multiply driven net
 elab: | build
@@ -57,7 +72,7 @@ formal: | build
 	done; echo "$$((total-failed)) passed, $$failed failed"; test $$failed -eq 0
 
 mutants:
-	python3 dv/mutants/run.py
+	$(VERILATOR_CACHE) python3 dv/mutants/run.py --jobs $(NPROC)
 
 clean:
 	rm -rf build

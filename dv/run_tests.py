@@ -46,9 +46,11 @@ def run(command, log, env=None, timeout=1800):
 def verilator_build(test, build, jobs):
     obj = BUILD / f"obj_{pathlib.Path(test['flists'][-1]).stem}_{tag(build)}"
     binary = obj / test["top"]
+    # A build takes minutes and a run seconds, so the C++ is compiled at -O1. One output group
+    # keeps the generated files the same for any job count, so ccache can reuse a build.
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-O2",
-               "--timescale", "1ps/1ps",
+               "--timescale", "1ps/1ps", "-CFLAGS", "-O1", "--output-groups", "1",
                "-j", str(jobs), "--Mdir", str(obj), "--top-module", test["top"], "-o",
                test["top"]] + defines(build) + flist(test)
     status = run(command, obj.with_suffix(".log"))
@@ -101,7 +103,22 @@ def run_one(test, build, simulator, binary, seed, folders):
     ok, detail = judge(log)
     if status != 0:
         ok, detail = False, f"exit {status}, {detail}"
+    if ok and test.get("measure"):
+        ok, detail = measure(test, build, folders[(test["case"], build)] / f"capture_{simulator}.txt",
+                             log.with_suffix(".spur.log"))
     return name, ok, detail
+
+
+# spur target on the capture of a test with measure = true
+def measure(test, build, capture, log):
+    command = [sys.executable, str(ROOT / "dv" / "tests" / "measure.py"), "--build", build,
+               "--case", f"dv/tests/cases/{test['case']}.toml", "--capture", str(capture),
+               "--settle", str(test.get("settle_records", 0))]
+    status = run(command, log, timeout=test.get("timeout", 1800))
+    ok, detail = judge(log)
+    if status != 0:
+        ok = False
+    return ok, f"spurs: {detail}"
 
 
 def main():
@@ -112,10 +129,13 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--builds", default=None, help="comma pairs, e.g. 16,12 (overrides the list)")
     parser.add_argument("--one-seed", action="store_true", help="first seed of each test only")
+    parser.add_argument("--long", action="store_true", help="also the tests marked long")
     args = parser.parse_args()
 
     spec = tomllib.loads((ROOT / "dv" / "tests" / "tests.toml").read_text())
     tests = [t for t in spec["test"] if args.only is None or t["name"] in args.only]
+    if args.only is None:
+        tests = [t for t in tests if args.long == bool(t.get("long"))]
     simulators = args.simulators.split(",")
     known = {t["name"]: t["known_issue"] for t in tests if "known_issue" in t}
 

@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Applies each mutant of the enabled units to a copy of rtl/ and runs its test."""
+import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -11,6 +13,10 @@ ROOT = pathlib.Path.cwd()
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 ENABLED = ROOT / "dv/mutants/enabled.txt"
 WORK = ROOT / "build/mutants"
+
+# a mismatch, an assertion or the watchdog of the testbench
+CHECK = re.compile(r"^FAIL |^\s*\d+ passed, [1-9]\d* failed|assertion \S+ failed|watchdog expired",
+                   re.MULTILINE | re.IGNORECASE)
 
 
 def apply(row):
@@ -30,24 +36,36 @@ def apply(row):
     return folder, ""
 
 
+def test(folder, build, names, jobs=2):
+    shutil.rmtree(build, ignore_errors=True)
+    return subprocess.run(
+        [sys.executable, "dv/run_tests.py", "--only", *names, "--simulators", "verilator",
+         "--builds", "16,12", "--one-seed", "--jobs", str(jobs)], cwd=folder, capture_output=True,
+        text=True, env=dict(os.environ, SCO_BUILD_DIR=str(build)))
+
+
 def run(row):
     folder, problem = apply(row)
     if folder is None:
         return row, "error", problem
-    result = subprocess.run(
-        [sys.executable, "dv/run_tests.py", "--only", row["test"], "--simulators", "verilator",
-         "--builds", "16,12", "--one-seed", "--jobs", "2"], cwd=folder, capture_output=True, text=True, env=os.environ)
-    out = result.stdout
-    if "build failed" in out:
+    result = test(folder, folder / "build", [row["test"]])
+    if "build failed" in result.stdout:
         return row, "error", "does not build"
-    if "exit 124" in out:
+    if "exit 124" in result.stdout:
         return row, "error", "wall-clock time-out"
-    if result.returncode != 0:
+    if result.returncode == 0:
+        return row, "survived", ""
+    logs = sorted((folder / "build/logs").glob("*.log"))
+    if any(CHECK.search(log.read_text(errors="replace")) for log in logs):
         return row, "killed", ""
-    return row, "survived", ""
+    return row, "error", "test failed without a failing check"
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+
     lines = TABLE.read_text().splitlines()
     header = lines[0].split("\t")
     rows = [dict(zip(header, line.split("\t"))) for line in lines[1:] if line]
@@ -57,7 +75,17 @@ def main():
         print("no mutants enabled")
         print("0 passed, 1 failed")
         return 1
-    with concurrent.futures.ThreadPoolExecutor(max(1, (os.cpu_count() or 2) // 2)) as pool:
+
+    # a kill means something only where the design as written passes the same tests
+    names = sorted({r["test"] for r in rows})
+    reference = test(ROOT, WORK / "reference", names, args.jobs)
+    if reference.returncode != 0:
+        print(reference.stdout, end="")
+        print("the unmutated design fails the mutant tests")
+        print("0 passed, 1 failed")
+        return 1
+
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
         results = list(pool.map(run, rows))
     passed = failed = 0
     for row, outcome, detail in results:
