@@ -105,8 +105,8 @@ decision point.
      - ``sco_coef``
      - complete within the last 512 cycles of the solve slot
 
-An assertion checks each budget. A window program that has not completed at
-the decision point raises the arithmetic fault and its proposal is dropped.
+An assertion checks each budget. A window program that has not completed by
+the end of its budget raises the arithmetic fault and its proposal is dropped.
 The window program runs while adaptation runs, on every window. Its result is
 used only when the window is valid.
 

@@ -110,11 +110,17 @@ All times are solve slot cycles, counted by ``period_t.count``.
    * - 128
      - the health unit, the coefficient unit's metric and the window program
        start reading. The window program starts when adaptation runs in this
-       cycle
+       cycle, and takes the included slots, the lane map, the active gains
+       and the configuration as they are in this cycle
    * - by 1023
      - the verdict (``verdict_t.done``) and the metric are ready
    * - by 3583
      - the window program is done (``proposal_t.done``)
+   * - 3584
+     - the solver raises the arithmetic fault of a window program that met an
+       exception, or that is still running, and drops its proposal. A window
+       program whose adaptation stopped before this cycle is aborted, done or
+       not, and leaves no proposal
    * - 3584 to 4094
      - the coefficient unit limits the proposal, with the acquisition counts
        as they stand in cycle 3584
@@ -130,11 +136,15 @@ Snapshot read port
 
 ``sco_stats`` has one read port for four readers, in priority order health,
 coefficient unit, solver and software (``reader_e``). A reader holds its
-``stats_req_t`` valid until ``snap_gnt_o`` grants it, and the response
+``stats_req_t`` valid and unchanged until ``snap_gnt_o`` grants it, unless
+its work is aborted, and the response
 (``stats_rsp_t``, shared by all readers) is valid exactly two cycles after
 the grant cycle. One request is granted per cycle. A snapshot that has not
 been taken since reset reads zero. The software reader may read at any time
-and sees the snapshot as it is in the cycle of its grant.
+and sees the snapshot as it is in the cycle of its grant. The health unit
+reads at most six sums of every slot and the coefficient unit two, so in a
+solve slot the solver waits at most 8 · M cycles for the port because of the
+other hardware readers.
 
 Decision points
 ---------------
@@ -171,6 +181,9 @@ These rules settle what :doc:`calibration` leaves to the implementation:
   at reset and in every cycle in which adaptation starts to run.
 * A rollback token carries the last-good bank and the last-good table map,
   with the lane map and bypass bits of the newest token.
+* A solver commit also writes the committed bank into the shadow bank, which
+  holds the latest proposal while the solver owns it. A rollback and a
+  software commit leave the shadow bank as it is.
 * ``row`` of ``coef_event_t`` is the row taken (1 to 10), and for row 5 it is
   the row taken after the confirmation (7 to 10). ``confirm`` marks a
   confirmation, by row 5 or when a software commit is confirmed at its token.
@@ -192,10 +205,24 @@ adaptation starts to run or freeze is asserted is cancelled instead,
 ``sw_cancel_o`` pulses, and the request is not carried.
 
 A shadow commit takes the limits of :doc:`calibration` with F = 0 and
-u = 0 for every kind on the residual shadow − active, and a spare commit swaps
-the spare set with the set of ``spare_chan``. The check that follows uses the
-baseline rule of :doc:`calibration`. While a spare commit request waits, the
-coefficient unit holds the spare lock.
+u = 0 for every kind on the residual shadow − active, one channel at a time,
+before it can travel. Its limits start in the first cycle *r* in which the
+request is seen and again in the cycle after every decision point while it
+waits, and the request counts as waiting from cycle *r* + 6M + 69, where *r*
+is the latest start. No software token issues while those limits run, so a
+change that waits with the commit travels with it. A shadow commit therefore
+issues its token at most 6M + 69 cycles later than the other requests. It
+counts no bound hit. The limits of the solver's proposal take the
+included channels as they are in cycle 3584, and the bound of an offset is
+also at most 2^(N+4) − 1, the largest value that a bank entry holds. A spare
+commit swaps the spare set with the set of ``spare_chan``. The check that
+follows uses the baseline rule of :doc:`calibration`. While a spare commit
+request waits, the coefficient unit holds the spare lock.
+
+The register file requests a commit only while adaptation does not run, freeze
+is not asserted and no check is pending. At the core's ports a commit that
+meets a pending check replaces it: the last-good bank and table map take the
+active ones, and the new commit is checked under the baseline rule.
 
 Log order
 ---------
@@ -204,8 +231,10 @@ The health unit writes the log entries (``log_o``, one per cycle). It keeps a
 pending bit for every event of the event table of :doc:`health` (for the
 retires one per channel, for the kinds one per kind) and in each cycle writes
 the first pending entry in the order of that table, so events that occur
-together are written in consecutive cycles. An event that arrives while its
-pending bit is still set is lost. The window index of an entry is the one in
+together are written in consecutive cycles. An event in cycle *t* sets its pending
+bit at the edge that ends cycle *t*, so its entry is written in cycle *t* + 1
+at the earliest. An event that arrives while its pending bit is still set,
+other than in the cycle its entry is written, is lost. The window index of an entry is the one in
 the cycle it is written. The window entry of a decision point is raised in
 cycle *d*, together with the events of the coefficient unit.
 
@@ -231,7 +260,8 @@ bit set by an event at that edge stays set. The overrun fault is raised in
 the cycle in which ``overrun_o`` rises.
 
 Adaptation runs while ``ADAPT_EN`` is set, no bypass bit of ``ctrl_i`` is set
-and freeze is not asserted.
+and freeze is not asserted. Every change of ``running`` is a change of
+ownership, and the core clears the spare in the cycle in which it is seen.
 
 Ports
 -----
@@ -472,6 +502,12 @@ Ports
      - in
      -
      - events of the coefficient unit, the solver and the egress
+   * -
+     - ``verify_fault_i``, ``verify_chan_i``, ``run_log_i``
+     - in
+     - logic, ``chan_t``, ``log_event_t``
+     - verify fault of a solver table and histogram run entries, from the
+       table loop (held low until it is built)
    * -
      - ``fault_clear_i``
      - in

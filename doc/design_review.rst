@@ -24,8 +24,9 @@ belongs to a unit or register that is not built yet.
        (P, W), before it is accumulated. The shift is chosen so that no
        in-band signal up to full scale saturates any of the seven sums in any
        build or at any W.
-     - planned: stats_dr1, this case and a full-scale tone at the largest
-       P·2^W of every build with no saturated sum
+     - stats_dr1_w16, this case on the (4, 10) build, and stats_dr1, the
+       default build at W = 18 and a full-scale tone at W = 18 on every build
+       with no saturated sum (a long run)
    * - DR-2
      - After convergence, a tone at 801 MHz appears at 1 MHz in every
        sub-ADC. A window spans only 163.84 cycles of that beat, so the slot
@@ -41,9 +42,9 @@ belongs to a unit or register that is not built yet.
        it holds for that window. The target runs include every k·fs/(2M) and
        the frequencies 1 MHz on either side, after convergence on a
        multitone.
-     - planned: target_spur, with the exact and ±1 MHz alias frequencies,
-       checking that no spur exceeds −70 dBFS and that a held kind does not
-       commit; planned: stats_variation
+     - target_spur_a and target_spur_b (long runs), with the exact and
+       ±1 MHz alias frequencies, checking that no spur exceeds −70 dBFS;
+       stats_variation and stats_variation_excluded
    * - DR-3
      - A table swap of channel 3 waits for its check while windows are
        invalid. Meanwhile the table program of channel 4, or an APB preload
@@ -80,8 +81,8 @@ belongs to a unit or register that is not built yet.
        check and rolls it back in the same token. A check that sees only
        invalid windows for a fixed number of decision points is rolled
        back.
-     - dp_parity (datapath response to the error); planned: retire_parity,
-       a persistent parity error injected during a pending check
+     - dp_parity (datapath response to the error); retire_parity, a
+       persistent parity error injected during a pending check; core_parity
    * - DR-6
      - The histogram RAMs were cleared only when a table program finished.
        After power-up, or after a run abandoned at a gap, the next run counts
@@ -141,7 +142,9 @@ belongs to a unit or register that is not built yet.
      - medium
      - S is at most 4096, so fifteen periods fit, and convergence is counted
        in cycles from the first valid frame.
-     - planned: target_convergence
+     - target_convergence_short (W = 12), and target_convergence_237,
+       target_convergence_1013 and target_convergence_1787 (long runs at
+       W = 16)
    * - DR-12
      - When a token passes, output samples on both sides of the frame
        boundary read differentiator neighbors corrected by the other
@@ -174,7 +177,8 @@ belongs to a unit or register that is not built yet.
      - One noise variance serves every slot. It is the AR(2) prediction
        error of the lags averaged over the included slots, floored at the
        quantization noise q²/12 and capped at ``NOISE_CAP``.
-     - planned: case1_broadband
+     - case1_link, the widened interval read as wide; case1_broadband (a long
+       run)
    * - DR-15
      - A −1 dBFS tone at 400 MHz + 20 Hz. The slot that samples near the
        zero crossings has 38.5 dB less power than the largest and passes as
@@ -201,7 +205,7 @@ belongs to a unit or register that is not built yet.
        half-window estimate (``HALF_K``). A −1 dBFS tone swept within ±3 MHz
        of 400, 800, 1200 and 1600 MHz passes only updates that leave spurs
        below −78 dBFS.
-     - planned: case3_alias
+     - case3_alias (a long run)
    * - DR-17
      - Gaussian traffic of 512 LSB RMS from 108 MHz to 1794 MHz at W = 16
        leaves 1.6 LSB RMS of random error in the tapered slot means. With a
@@ -212,7 +216,7 @@ belongs to a unit or register that is not built yet.
        ``MU_SHIFT_MAX``), where n counts its confirmed solver commits and
        restarts from zero when adaptation starts. At a step of 1/16 the
        error settles at 0.29 LSB RMS and the spurs near −76 dBFS.
-     - planned: case4_gaussian
+     - case4_gaussian (a long run)
    * - DR-18
      - Channel 5 is stuck and excluded between channel 4 at +4 ps and
        channel 6 at −4 ps. Forcing the remaining gaps to zero mean spreads

@@ -322,7 +322,9 @@ at the quantization noise q²/12 (section 4.3.3) and capped at ``NOISE_CAP``:
    λ_cap = NOISE_CAP · 2^(40 − 2N)
    λ  = max(λ_q, min(λ_AR, λ_cap))
 
-When R0 >> e is 0, λ = λ\ :sub:`q`. r / 2^30 is the Yule-Walker prediction
+When R0 >> e is 0, λ = λ\ :sub:`q`. λ serves only the skew kind, so it is not
+formed when that kind holds for two or more excluded slots, where P1 or P2
+can be empty. r / 2^30 is the Yule-Walker prediction
 error (1 − ρ2)(1 + ρ2 − 2ρ1²) / (1 − ρ1²) relative to the variance. λ is in
 2^−16 output LSB², and λ\ :sub:`q` is 21.3 output LSB² at N = 12.
 

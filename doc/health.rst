@@ -226,7 +226,7 @@ that caused it stays.
      - arithmetic
      - ``sco_solver``
      - an arithmetic exception, or a window program still running at the
-       decision point
+       end of its budget
      - ``LOG_FAULT_ARITHMETIC``, 0
    * - 3
      - verify

@@ -345,7 +345,8 @@ issued in the previous 29 cycles) and no decision point falls in that cycle
 or the 29 cycles after it. One token carries every software change that is
 waiting when it issues, and it carries the ``CTRL`` bypass bits as they are
 in that cycle. The token issues at most 90 cycles after the write that
-requested it, and ``IRQ_RAW.APPLIED`` is set when it issues.
+requested it, or 6M + 159 cycles for a shadow commit, whose limits run
+first (see :doc:`core`), and ``IRQ_RAW.APPLIED`` is set when it issues.
 
 A commit request (``CMD.COMMIT`` or ``SPARE_CMD.COMMIT``) that still waits
 for its token is cancelled when adaptation starts to run or freeze is

@@ -41,20 +41,32 @@ Testbenches
      - ``sco_datapath``, driving the generation token, the pending generation
        and the spare port directly. Compares every output frame and spare
        response.
+   * - ``dv/tb/tb_core.sv``
+     - exists
+     - ``sco_core`` through the ports of :doc:`core`, behind a reset
+       synchronizer as in ``sco_top``. Compares every output frame, and every
+       token, decision, verdict, log entry, snapshot read and bank line of
+       ``events.txt`` in its cycle, and checks the invariants after every
+       token.
    * - ``dv/tb/lutpool``
      - exists
      - ``sco_lutpool`` alone, with a reference of its own for every table,
        the spare state and the verify pass
+   * - ``dv/tb/stats``
+     - exists
+     - ``sco_stats`` alone, every snapshot sum and flag and every read-port
+       response against the model's statistics
    * - ``dv/tb/hist``
      - planned
      - ``sco_hist`` alone, RAM contents and run records against a reference
    * - ``dv/tb/solver``
-     - planned
-     - ``sco_solver`` alone, every program output bit-exact against the model
+     - exists
+     - ``sco_solver`` alone, every program output bit-exact against the model,
+       with random grant stalls, aborts and exceptions
    * - ``dv/tb/coef``
-     - planned
-     - ``sco_coef`` alone, limits, decisions, metric and tokens against the
-       model
+     - exists
+     - ``sco_period`` and ``sco_coef`` alone, with a reference of its own for
+       the period, limits, decision rows and software tokens
 
 Every directed test runs under Verilator, which also measures coverage, and
 under the simulator, which runs in four states. Both start the design from a
@@ -264,9 +276,15 @@ Calibration tests
 ~~~~~~~~~~~~~~~~~
 
 These tests cover the statistics, histogram, solver, coefficient and health
-units. The units are not built yet, so every test is planned. In the
-Testbench column, top is ``tb_top.sv``, and ``coef``, ``solver`` and ``hist``
-are the unit testbenches in ``dv/tb``, which drive their unit alone. Every
+units. In the Testbench column, top is ``tb_top.sv``, and ``coef``,
+``solver`` and ``hist`` are the unit testbenches in ``dv/tb``, which drive
+their unit alone. Until the register file exists, the top-level tests run on
+``tb_core.sv`` with the configuration and software requests driven at the
+core's ports. ``stats_exact``, ``stats_dr1``, ``stats_variation``,
+``period_timing``, ``decision_rows``, ``limiter``, ``solver_exact``,
+``invariants``, ``retire_parity``, ``case1_broadband``, ``case3_alias`` and
+``case4_gaussian`` exist, and the rest are planned. ``dv/tests/tests.toml``
+lists each test with its builds, and marks the runs of hours as long. Every
 run is compared bit for bit with the model in addition to the checks listed.
 The window is 2^12 frames unless the line states otherwise.
 
@@ -543,7 +561,7 @@ Corner cases
      - Test
      - Pass condition
    * - interferer above a sixth of the sample rate
-     - ``top_interferer``
+     - ``core_interferer``
      - every window with the interferer is invalid for out-of-band energy,
        one ``LOG_WINDOW_OUT_OF_BAND`` entry is logged, and nothing commits
    * - a sub-ADC stuck at one code
@@ -552,11 +570,11 @@ Corner cases
        after the exclusion stay valid, and the neighbors' skews converge
        without a ramp
    * - full-scale clipping
-     - ``top_clipping``
+     - ``core_clipping``
      - windows with more over-range samples than ``CLIP_SHIFT`` allows are
        invalid and nothing commits from them
    * - silent input
-     - ``top_silent``
+     - ``core_silent``
      - silent and DC windows are invalid and nothing commits
    * - a parity error in mid-stream
      - ``dp_parity``, ``retire_parity``
@@ -588,20 +606,25 @@ fails.
      - ``sco_lutpool`` at N = 4 with free inputs, prove mode, base case 4
        cycles, induction depth 4
    * - ``formal/generation``
-     - planned
-     - a commit never mixes banks: every stage selects the coefficients of
-       one generation for a whole frame
-     - N = 4, two tokens in flight over the 29 stages, depth 64
+     - exists
+     - a commit never mixes banks: tokens at least 30 cycles apart with the
+       pending generation stable, a commit bank that is the active bank plus
+       whole limited updates, a rollback that restores last-good exactly, and
+       every stage selecting the coefficients of one generation for a whole
+       frame
+     - ``sco_period``, ``sco_coef`` and ``sco_datapath`` at L = 8, M = 4,
+       N = 4, prove mode, base case 4 cycles, induction depth 4
    * - ``formal/hist_once``
      - planned
      - each histogram increment lands exactly once, with repeated codes in
        the pipeline
      - N = 3, one lane RAM and the ensemble, depth 12
    * - ``formal/window_commit``
-     - planned
-     - an invalid window never commits
-     - window and solve slot reduced to 4 frames each for the proof, depth
-       48
+     - exists
+     - an invalid window never commits, and no commit issues while a check
+       is pending
+     - ``sco_period`` and ``sco_coef`` at M = 4, N = 4 with the full window
+       and solve slot, prove mode, base case 4 cycles, induction depth 4
    * - ``formal/fault_freeze``
      - planned
      - every fault reaches freeze within 3 cycles of its condition at the
@@ -800,7 +823,11 @@ flags and ``dp_skew_extreme`` for the widths of the skew passes). A unit's rows 
 its own tests first pass, and are committed before any run. A row leaves the
 table only when it does not build or its line is gone, and later draws only
 add rows. ``make mutants`` applies each enabled row to a copy of the RTL and
-runs its test. A mutant that survives gets a new test, or is shown equivalent
+runs its test, after the unchanged design has passed the same tests. A mutant
+is killed only when its test reports a failing check (a mismatch, an
+assertion or the testbench's cycle watchdog), and any other failure of the
+run (a build error, a crash or a wall-clock time-out) is an error that fails
+the target. A mutant that survives gets a new test, or is shown equivalent
 with eqy or mcy. At most two may be waived, each with its reason in the
 table.
 

@@ -9,23 +9,31 @@ AXI4-Stream port at a fixed latency. A calibration loop measures the corrected
 stream, solves for residual errors, commits new coefficients atomically,
 checks every commit and rolls back a bad one.
 
-The datapath is built and runs end to end in `sco_top`. The calibration units
-are specified in `doc/` and are not built yet, so the block runs with identity
-coefficients and every table set invalid (see Known issues).
+The datapath and the offset, gain and skew calibration loop are built and
+run end to end in `sco_core`: statistics, the solver's window program, the
+coefficient unit with its decision points, checks and rollbacks, the period
+sequencer and the window verdict with faults and freeze. The histogram unit,
+the table program and table loop, the exclusion of stuck and dead channels
+and the register file are specified in `doc/` and not built yet. Until the
+register file exists, `sco_top` runs the core with its reset configuration
+and adaptation off, and the calibration tests drive `sco_core` at its ports
+(see Known issues).
 
 ```
  adc_code/ovr ──► ingress ──► lutpool ──► ogain ──► skew ──► egress ──► AXI4-Stream
                     │  raw codes   ▲          ▲         ▲   │ corrected frame
                     ▼              │          │         │   ▼
-                   hist ◄──┐     tables    coefficients ◄── stats
+                   hist ◄──┐     tables    coefficients ◄── stats ◄── period
                     │      │       ▲          ▲  (generation token)
                     ▼      │       │          │         │
                   solver ──┴───────┴──────► coef ◄── health ◄── events from every unit
                     ▲                         ▲         │
                     └──────────── regs (APB4) ┴─────────┘──► irq
 
- built: ingress, lutpool, ogain, skew, egress, sco_datapath, sco_top
- specified, not built: stats, hist, solver, coef, health, regs
+ built: ingress, lutpool, ogain, skew, egress, stats, period, solver (window
+        program), coef, health (verdict, faults, freeze, log order), sco_core
+ specified, not built: hist, solver table program, table loop, exclusion,
+        fault log FIFO and interrupt, regs
 ```
 
 ## Features
@@ -52,6 +60,32 @@ Built and tested:
   parity flags in TUSER, and overrun detection when TREADY is low.
 - Generation token: every stage loads its coefficients, maps and bypass bits
   when the token frame arrives.
+- Statistics at the skew output: seven 48-bit saturating window sums per
+  slot at 32 lanes a cycle (mean, power, adjacent-difference energy with the
+  wrap into the next frame, lag-1 and lag-2 products, second-difference
+  energy, over-range count), products rounded by a shift fixed per (P, W), a
+  piecewise-linear Hann taper from block sums, block variation flags, half
+  and full snapshots copied in one cycle, and one read port for four readers.
+- Period sequencer: settle, accumulation of 2^W frames (W from 10 to 18),
+  a solve slot of 4096 cycles and a decision point on frames fixed by the
+  configuration and frame validity.
+- Solver window program on a microsequenced engine: a microcode ROM
+  (generated constant table), one pipelined multiplier, radix-4 iterative
+  divide and square root, scratch on the RAM wrappers. It computes the common
+  noise term (AR(2) of slot-averaged lags, floored at q²/12 and capped),
+  offsets, gains and skew gaps with zero mean round the ring (with the double
+  link across one excluded slot), gates every kind and raises the arithmetic
+  fault on an exception. Its worst case is counted from the microcode and
+  checked by an assertion against the budget.
+- Coefficient unit: shadow, active and last-good banks and table maps,
+  limits with mean removal, halvings and an exact zero sum, the step
+  schedule, the residual-spread metric, decision rows 1 to 10, the check
+  with confirmation and rollback for a worse metric, a time-out or a
+  cancellation, retire on a parity error, software tokens for bypass, lane
+  map, shadow commit and spare commit, and the spare lock.
+- Health: window verdict reasons 1 to 10 in their order, fault bits and
+  freeze, and fault-log entries in the order of the event table.
+- `sco_core` with the ports the register file will drive.
 - RAM wrappers with behavioral models and an ASAP7 mapping onto
   `fakeram7_2048x39` and `fakeregfile_128x64`, with the project's own models
   of those macros, and a reset synchronizer. The table and parity scenarios
@@ -65,10 +99,10 @@ default build is (16, 12).
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | package, units, `sco_datapath`, `sco_top`, file list `sco_top.f`, `lib/` wrappers, `asap7/` macro mapping and models, `gen/` generator of the skew taps |
+| `rtl/` | package, units, `sco_datapath`, `sco_core`, `sco_top`, file list `sco_top.f` (and one per calibration unit), `lib/` wrappers, `asap7/` macro mapping and models, `gen/` generators of the skew taps and the solver microcode |
 | `dv/` | reference model (`model/`), testbenches (`tb/`), scenarios (`tests/cases/`), test list, mutants |
 | `formal/` | SymbiYosys proofs |
-| `doc/` | specification (reStructuredText), `interface.rst` is normative for ports and registers |
+| `doc/` | specification (reStructuredText), `interface.rst` is normative for ports and registers, `core.rst` for the calibration core's unit interfaces and cycle rules |
 | `syn/` | timing constraints |
 | `tools/` | everything that names the team's simulator, synthesis, layout and equivalence tools |
 
@@ -82,49 +116,86 @@ The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, Python
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the six builds (16,12), (8,12), (4,12), (16,10), (16,14), (4,10) |
-| `make test` | the model's own tests, then every test of `dv/tests/tests.toml` under Verilator (random initial state) and the simulator |
+| `make test` | the model's own tests, then every test of `dv/tests/tests.toml` not marked long, under Verilator (random initial state) and the simulator |
 | `make elab` | synthesis reads the whole design on every build and refuses latches, loops, undriven and multiply driven nets |
-| `make formal` | the proofs in `formal/` (outside CI for now) |
 | `make mutants` | the mutant table of the units whose tests pass |
+| `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 (hours, outside CI) |
+| `make model-targets` | the model's closed loop for targets 1 and 2 at W = 16 on three plant seeds (outside CI) |
+| `make formal` | the proofs in `formal/` (outside CI for now) |
 | `make synth` | synthesis of `sco_top`, or of `SYNTH_TOP`, at the slow corner (outside CI) |
 
 ## Measured results
 
+Synthesis figures are the synthesis tool's estimate of layout at the ASAP7
+slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
+
 | Figure | Value | Measured by |
 |---|---|---|
-| input-to-output latency | 29 cycles, constant through tokens, bypass, gaps, parity errors, overruns and resets | `make test` (every testbench checks each frame at 29 cycles) |
-| datapath bit-exactness against the model | every output frame equal on all scenarios | `make test` |
-| mutants of the datapath units (13 of the 30, one line each, drawn with `shuf`) | 13 killed, none survived, none waived | `make mutants` |
+| input-to-output latency | 29 cycles, constant through solver commits, confirmations, rollbacks, software commits, retires, bypass, lane map changes, gaps, parity errors, an overrun, freeze and resets | `make test` (`target_latency`, and every testbench checks each frame at 29 cycles) |
+| bit-exactness against the model | every output frame, token, decision, verdict, log entry and snapshot read equal on every scenario | `make test` |
+| convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −106.6 dBFS) | `make test` (`target_convergence_short`) |
+| targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M) | worst spur −81.8, −85.4 and −81.9 dBFS on seeds 1 to 3, below −70 dBFS from the first window on | `make model-targets` |
+| mutants (24 of the 30 drawn so far, one line each, with `shuf`) | see `dv/mutants/mutants.tsv` and Known issues | `make mutants` |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
-| synthesis of `sco_datapath` at the ASAP7 slow corner (RVT), tables on `fakeram7_2048x39` | 271,461 cells, 37,862 of them flip-flops; the 2.5 ns clock is met with 22 ps to spare by the synthesis estimate of layout (no placement or routing) | `make synth SYNTH_TOP=sco_datapath` |
-| interleaving spurs with exact coefficients, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −70.1 dBFS (M = 16 and 8), −68.8 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
-
-The requirement's four targets need the calibration loop. Target 3 (latency at
-most 32 cycles) is met by the datapath as measured above, and its check
-through commits and faults waits for the calibration units. Targets 1, 2 and
-4 are not measured yet.
+| a commit never mixes banks: token spacing, stable pending generation, whole-bank commits, exact rollback, one generation per frame in every stage | proved, k-induction depth 4, base case 4 cycles, `sco_period`, `sco_coef` and `sco_datapath` at L = 8, M = 4, N = 4 | `make formal` |
+| an invalid window never commits, no commit while a check is pending | proved, k-induction depth 4, base case 4 cycles, `sco_period` and `sco_coef` at M = 4, N = 4 with the full window and solve slot | `make formal` |
+| synthesis of `sco_datapath`, tables on `fakeram7_2048x39` | 269,506 cells, 45,158 of them flip-flops, met with 15 ps to spare | `make synth SYNTH_TOP=sco_datapath` |
+| synthesis of `sco_stats` | 372,181 cells, 84,264 of them flip-flops, met with 28 ps to spare | `make synth SYNTH_TOP=sco_stats` |
+| synthesis of `sco_solver`, scratch on 16 `fakeregfile_128x64` | 33,169 cells, 4,676 of them flip-flops, met with 33 ps to spare | `make synth SYNTH_TOP=sco_solver` |
+| solver window program, worst case from the microcode | done by solve slot cycle 3376 (M = 16), 2105 (M = 8), 1477 (M = 4) against 3583, with 16·M port stalls assumed | `rtl/gen/sco_solver_ucode_gen.py`, checked by an assertion in every `make test` run |
+| interleaving spurs with exact coefficients and no loop, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −70.1 dBFS (M = 16 and 8), −68.8 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
 
 ## Known issues
 
-- The calibration units (stats, hist, solver, coef, health, regs) are not
-  built. The block runs the reset generation, the APB port answers every
-  access with PSLVERR and `irq_o` stays low. Targets 1, 2 and 4 are not
-  measured, and coverage and the four remaining proofs wait for them.
-- With exact skew coefficients and no gain compensation, the second-order
-  skew residual leaves an interleaving spur of −68.8 dBFS at 1.8 GHz on the
-  4-way builds (`test_oracle_skew_spur_target[4,12]` and `[4,10]`, listed as
-  expected failures), and a scratch measurement of the pattern +4, 0, −4, 0 ps
-  at (16, 12) gave −66.8 dBFS at 1.8 GHz. Target 1 relies on the gain loop
-  absorbing this term at the tone frequency, which is not measured yet.
+- Not built yet: the histogram unit, the solver's table program, the table
+  loop (row 8 of the decision table is reached only by a software spare
+  commit), the exclusion of stuck and dead channels (the exclusion mask is
+  all included, so verdict reasons 5, 11 and 12, the exclusion fault and its
+  log entries have no source), the verify fault, the fault-log FIFO, the
+  interrupt and the register file. `sco_top` runs the core with its reset
+  configuration and adaptation off, the APB port answers every access with
+  PSLVERR and `irq_o` stays low. Target 4 (DNL) is not measured, and
+  coverage and the two remaining proofs (histogram increments, fault to
+  freeze) wait for these units.
+- Targets 1 and 2 are measured on the model's closed loop with four traffic
+  tones and a sweep that avoids the exact k·fs/(2M) frequencies, not yet with
+  the eight-tone traffic, the fixed error patterns and the alias frequencies
+  of the verification plan. The RTL runs of that plan at W = 16
+  (`target_spur_a`, `target_spur_b`, `target_convergence_237`, `_1013` and
+  `_1787`, `case1_broadband`, `case3_alias`, `case4_gaussian`, `stats_dr1`)
+  are in `make test-long` and were not all run to the end (see the results
+  of the runs that were).
+- The skew pattern +4, 0, −4, 0 ps at (16, 12) gave −66.8 dBFS at 1.8 GHz with
+  exact coefficients and no gain compensation, and the 4-way builds −68.8
+  dBFS. With the loop running, the gains absorb the second-order skew term at
+  the frequency of the traffic, so a tone far from the traffic keeps part of
+  it. These patterns are not yet measured with the loop.
+- A stuck channel between neighbors with opposite skews: the double link
+  closes the ring as specified, but the skew differentiator still reads the
+  stuck channel's samples when it corrects its neighbors, and the model's
+  closed loop through the datapath drifts to 2.4 ps RMS with a ramp instead
+  of converging (`test_double_link_through_datapath_correction`, an expected
+  failure in `make model-test`). `case6_stuck` needs a decision in the skew
+  unit first.
+- The window program starts at solve slot cycle 128. Once the table program
+  runs, a chunk may delay the start to cycle 640, and at M = 16 the worst
+  case (3376 cycles from 128) would then end past the budget of 3583.
+- Synthesis of `sco_health` alone misses 2.5 ns by 7 to 14 ps on its 52-bit
+  sum adders at the default effort (by hand, with the command of
+  `make synth`), and `sco_coef` meets it with 48 ps to spare. The whole
+  `sco_top` has not been synthesized.
+- A software shadow commit that arrives while the solver's limits still run
+  (adaptation stopped after solve slot cycle 3584) starts its own limits only
+  when those end, which can delay its token by up to 6M + 69 cycles more than
+  `doc/core.rst` gives.
 - Saturation of the 32-bit over-range counters is checked only in the
   model's own tests, because a testbench would need 2^32 valid frames.
 - The layout flow (`make pnr`), the equivalence check of netlists and the
-  gate-level test of the synthesized netlist are not set up yet. The timing
-  figure above is the synthesis estimate only.
+  gate-level test of the synthesized netlist are not set up yet.
 - Calibration plan weaknesses found while writing the specification: the
   alias gating has no margin at W = 12; a tone below about −40 dBFS within a
   few kHz of k·fs/M is absorbed as offsets; a dead channel together with a
-  tone near k·fs/(2M) invalidates every window without a fault; the
-  end-to-end convergence was not simulated; the table loop can worsen INL on
-  Gaussian input and needs a broadband signal; the solver's cycle budget is
-  not counted against microcode.
+  tone near k·fs/(2M) invalidates every window without a fault; the table
+  loop can worsen INL on Gaussian input and needs a broadband signal.
+- CI takes longer than the ten minutes it aims at, mostly Verilator builds of
+  the core-level and unit testbenches.
