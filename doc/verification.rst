@@ -784,7 +784,7 @@ shared across the units as below.
      - 1
      - 2
      - 3
-     - ``stats_exact``
+     - ``stats_unit``
    * - hist
      - 1
      - 2
@@ -819,7 +819,9 @@ shared across the units as below.
 The rows are kept in ``dv/mutants/mutants.tsv`` with the old text, the new
 text and the test that catches each, which can differ from the unit's default
 test (``dp_counters`` for the run counter, ``dp_parity`` for the TUSER parity
-flags and ``dp_skew_extreme`` for the widths of the skew passes). A unit's rows are drawn once, when
+flags, ``dp_skew_extreme`` for the widths of the skew passes, ``limiter``
+for the limits and ``coef_sw_tokens`` for the software path of the
+coefficient unit). A unit's rows are drawn once, when
 its own tests first pass, and are committed before any run. A row leaves the
 table only when it does not build or its line is gone, and later draws only
 add rows. ``make mutants`` applies each enabled row to a copy of the RTL and

@@ -22,7 +22,7 @@ UNITS = {
     "ogain": (["rtl/sco_ogain.sv"], 1, 1, "dp_random_coef"),
     "skew": (["rtl/sco_skew*.sv"], 1, 2, "dp_random_coef"),
     "egress": (["rtl/sco_egress.sv"], 1, 1, "top_overrun"),
-    "stats": (["rtl/sco_stats*.sv"], 1, 2, "stats_exact"),
+    "stats": (["rtl/sco_stats*.sv"], 1, 2, "stats_unit"),
     "hist": (["rtl/sco_hist*.sv"], 1, 2, "hist_run"),
     "solver": (["rtl/sco_solver*.sv"], 1, 3, "solver_exact"),
     "coef": (["rtl/sco_coef*.sv"], 2, 2, "decision_rows"),
