@@ -136,15 +136,14 @@ Snapshot read port
 
 ``sco_stats`` has one read port for four readers, in priority order health,
 coefficient unit, solver and software (``reader_e``). A reader holds its
-``stats_req_t`` valid and unchanged until ``snap_gnt_o`` grants it, unless
-its work is aborted, and the response
-(``stats_rsp_t``, shared by all readers) is valid exactly two cycles after
-the grant cycle. One request is granted per cycle. A snapshot that has not
-been taken since reset reads zero. The software reader may read at any time
-and sees the snapshot as it is in the cycle of its grant. The health unit
-reads at most six sums of every slot and the coefficient unit two, so in a
-solve slot the solver waits at most 8 · M cycles for the port because of the
-other hardware readers.
+``stats_req_t`` valid and unchanged until ``snap_gnt_o`` grants it, unless its
+work is aborted, and the response (``stats_rsp_t``, shared by all readers) is
+valid exactly two cycles after the grant cycle. One request is granted per
+cycle. A snapshot that has not been taken since reset reads zero. The software
+reader may read at any time and sees the snapshot as it is in the cycle of its
+grant. The health unit reads at most six sums of every slot and the
+coefficient unit two, so in a solve slot the solver waits at most 8 · M cycles
+for the port because of the other hardware readers.
 
 Decision points
 ---------------
@@ -231,12 +230,13 @@ The health unit writes the log entries (``log_o``, one per cycle). It keeps a
 pending bit for every event of the event table of :doc:`health` (for the
 retires one per channel, for the kinds one per kind) and in each cycle writes
 the first pending entry in the order of that table, so events that occur
-together are written in consecutive cycles. An event in cycle *t* sets its pending
-bit at the edge that ends cycle *t*, so its entry is written in cycle *t* + 1
-at the earliest. An event that arrives while its pending bit is still set,
-other than in the cycle its entry is written, is lost. The window index of an entry is the one in
-the cycle it is written. The window entry of a decision point is raised in
-cycle *d*, together with the events of the coefficient unit.
+together are written in consecutive cycles. An event in cycle *t* sets its
+pending bit at the edge that ends cycle *t*, so its entry is written in cycle
+*t* + 1 at the earliest. An event that arrives while its pending bit is still
+set, other than in the cycle its entry is written, is lost. The window index
+of an entry is the one in the cycle it is written. The window entry of a
+decision point is raised in cycle *d*, together with the events of the
+coefficient unit.
 
 Health
 ------
