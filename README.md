@@ -134,6 +134,8 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
 | input-to-output latency | 29 cycles, constant through solver commits, confirmations, rollbacks, software commits, retires, bypass, lane map changes, gaps, parity errors, an overrun, freeze and resets | `make test` (`target_latency`, and every testbench checks each frame at 29 cycles) |
 | bit-exactness against the model | every output frame, token, decision, verdict, log entry and snapshot read equal on every scenario | `make test` |
 | convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −106.6 dBFS) | `make test` (`target_convergence_short`) |
+| target 2 on the RTL, W = 16, default coefficients, plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame, run to 1.31 million cycles | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; every frame and event equal to the model | `make test-long` (`target_convergence_237`, `_1013`, `_1787`) |
+| DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −80.4 dBFS over the 16 records | `make test-long` (`case3_alias`) |
 | targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M) | worst spur −81.8, −85.4 and −81.9 dBFS on seeds 1 to 3, below −70 dBFS from the first window on | `make model-targets` |
 | mutants (24 of the 30 drawn so far, one line each, with `shuf`) | see `dv/mutants/mutants.tsv` and Known issues | `make mutants` |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
@@ -157,14 +159,17 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
   PSLVERR and `irq_o` stays low. Target 4 (DNL) is not measured, and
   coverage and the two remaining proofs (histogram increments, fault to
   freeze) wait for these units.
-- Targets 1 and 2 are measured on the model's closed loop with four traffic
-  tones and a sweep that avoids the exact k·fs/(2M) frequencies, not yet with
-  the eight-tone traffic, the fixed error patterns and the alias frequencies
-  of the verification plan. The RTL runs of that plan at W = 16
-  (`target_spur_a`, `target_spur_b`, `target_convergence_237`, `_1013` and
-  `_1787`, `case1_broadband`, `case3_alias`, `case4_gaussian`, `stats_dr1`)
-  are in `make test-long` and were not all run to the end (see the results
-  of the runs that were).
+- Target 1 is measured on the model's closed loop with four traffic tones
+  and a sweep that avoids the exact k·fs/(2M) frequencies, and target 2 on
+  the RTL with one plant seed, not yet with the five seeds, the eight-tone
+  traffic, the fixed error patterns and the alias frequencies of the
+  verification plan. Of the long runs in `make test-long`,
+  `target_convergence_237`, `_1013` and `_1787` and `case3_alias` were run
+  and pass, and `case1_broadband` was run and matches the model frame by
+  frame. `target_spur_a`, `target_spur_b`, `case4_gaussian` and `stats_dr1`
+  were not run to the end. `case1_broadband` and `case4_gaussian` compare
+  with the model only: the model cannot yet apply the active coefficients to
+  the measurement tones, so their spur checks are not made.
 - The skew pattern +4, 0, −4, 0 ps at (16, 12) gave −66.8 dBFS at 1.8 GHz with
   exact coefficients and no gain compensation, and the 4-way builds −68.8
   dBFS. With the loop running, the gains absorb the second-order skew term at
@@ -197,5 +202,8 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
   few kHz of k·fs/M is absorbed as offsets; a dead channel together with a
   tone near k·fs/(2M) invalidates every window without a fault; the table
   loop can worsen INL on Gaussian input and needs a broadband signal.
+- The coefficient unit's own testbench (`dv/tb/coef`) has a reference
+  written by the unit's designer, which follows the RTL's structure. The
+  independent check of that unit is the core-level tests against the model.
 - CI takes longer than the ten minutes it aims at, mostly Verilator builds of
   the core-level and unit testbenches.
