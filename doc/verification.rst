@@ -93,7 +93,11 @@ each on its builds and simulators. A test that is known to fail stays in the
 list with its reason, and the run reports it as a known issue. Every test
 runs on the default build (16, 12) unless its line names other builds. The
 tests marked "all builds" run on the six builds (16, 12), (8, 12), (4, 12),
-(16, 10), (16, 14) and (4, 10).
+(16, 10), (16, 14) and (4, 10). The unit testbenches of the statistics,
+solver and coefficient units, ``stats_exact`` and ``invariants`` run on
+(16, 12), (4, 10) and (16, 14) in ``make test``, and on every build under the
+same name with ``_all`` in ``make test-long``, which also holds the target
+runs of hours.
 
 Tests
 -----
