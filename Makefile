@@ -54,6 +54,8 @@ test-long:
 
 model-targets:
 	cd dv/model && python3 targets.py --window-log2 16 --windows 16 --seeds 1,2,3
+	cd dv/model && python3 targets.py --build 8,12 --window-log2 16 --windows 16 --seeds 1
+	cd dv/model && python3 targets.py --build 4,12 --window-log2 16 --windows 16 --seeds 1
 
 # synthesis reads the whole design, no latch, loop, undriven or multiply driven net
 elab: | build

@@ -120,7 +120,7 @@ The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, Python
 | `make elab` | synthesis reads the whole design on every build and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table of the units whose tests pass |
 | `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 (hours, outside CI) |
-| `make model-targets` | the model's closed loop for targets 1 and 2 at W = 16 on three plant seeds (outside CI) |
+| `make model-targets` | the model's closed loop for targets 1 and 2 at W = 16, three plant seeds at (16, 12) and one at (8, 12) and (4, 12) (outside CI) |
 | `make formal` | the proofs in `formal/` (outside CI for now) |
 | `make synth` | synthesis of `sco_top`, or of `SYNTH_TOP`, at the slow corner (outside CI) |
 
@@ -136,7 +136,7 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
 | convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −106.6 dBFS) | `make test` (`target_convergence_short`) |
 | target 2 on the RTL, W = 16, default coefficients, plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame, run to 1.31 million cycles | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; every frame and event equal to the model | `make test-long` (`target_convergence_237`, `_1013`, `_1787`) |
 | DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −80.4 dBFS over the 16 records | `make test-long` (`case3_alias`) |
-| targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M) | worst spur −81.8, −85.4 and −81.9 dBFS on seeds 1 to 3, below −70 dBFS from the first window on | `make model-targets` |
+| targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M) | worst spur −81.8, −85.4 and −81.9 dBFS on seeds 1 to 3 at (16, 12), −78.8 dBFS at (8, 12) and −75.5 dBFS at (4, 12) on seed 1, below −70 dBFS from the first window on. The gains absorb the second-order skew term at the traffic's frequencies, which keeps the 4-way builds below −70 dBFS where exact coefficients alone reach −68.8 dBFS | `make model-targets` |
 | mutants (24 of the 30 drawn so far, one line each, with `shuf`) | see `dv/mutants/mutants.tsv` and Known issues | `make mutants` |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
 | a commit never mixes banks: token spacing, stable pending generation, whole-bank commits, exact rollback, one generation per frame in every stage | proved, k-induction depth 4, base case 4 cycles, `sco_period`, `sco_coef` and `sco_datapath` at L = 8, M = 4, N = 4 | `make formal` |
@@ -171,10 +171,11 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
   with the model only: the model cannot yet apply the active coefficients to
   the measurement tones, so their spur checks are not made.
 - The skew pattern +4, 0, −4, 0 ps at (16, 12) gave −66.8 dBFS at 1.8 GHz with
-  exact coefficients and no gain compensation, and the 4-way builds −68.8
-  dBFS. With the loop running, the gains absorb the second-order skew term at
-  the frequency of the traffic, so a tone far from the traffic keeps part of
-  it. These patterns are not yet measured with the loop.
+  exact coefficients and no gain compensation. With the loop running, the
+  gains absorb the second-order skew term at the frequencies of the traffic,
+  so a tone far from the traffic keeps part of it. The 4-way closed loop
+  meets −70 dBFS on random errors (see the results), but this fixed pattern
+  is not yet measured with the loop.
 - A stuck channel between neighbors with opposite skews: the double link
   closes the ring as specified, but the skew differentiator still reads the
   stuck channel's samples when it corrects its neighbors, and the model's
