@@ -135,6 +135,7 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
 | bit-exactness against the model | every output frame, token, decision, verdict, log entry and snapshot read equal on every scenario | `make test` |
 | convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −106.6 dBFS) | `make test` (`target_convergence_short`) |
 | target 2 on the RTL, W = 16, default coefficients, plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame, run to 1.31 million cycles | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; every frame and event equal to the model | `make test-long` (`target_convergence_237`, `_1013`, `_1787`) |
+| target 1 on the RTL, part a: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running, 4.7 million cycles | worst interleaving spur −80.0 dBFS over the 52 records; every frame and event equal to the model | `make test-long` (`target_spur_a`) |
 | DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −80.4 dBFS over the 16 records | `make test-long` (`case3_alias`) |
 | targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M) | worst spur −81.8, −85.4 and −81.9 dBFS on seeds 1 to 3 at (16, 12), −78.8 dBFS at (8, 12) and −75.5 dBFS at (4, 12) on seed 1, below −70 dBFS from the first window on. The gains absorb the second-order skew term at the traffic's frequencies, which keeps the 4-way builds below −70 dBFS where exact coefficients alone reach −68.8 dBFS | `make model-targets` |
 | mutants (24 of the 30 drawn so far, one line each, with `shuf`) | see `dv/mutants/mutants.tsv` and Known issues | `make mutants` |
@@ -159,15 +160,16 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
   PSLVERR and `irq_o` stays low. Target 4 (DNL) is not measured, and
   coverage and the two remaining proofs (histogram increments, fault to
   freeze) wait for these units.
-- Target 1 is measured on the model's closed loop with four traffic tones
-  and a sweep that avoids the exact k·fs/(2M) frequencies, and target 2 on
-  the RTL with one plant seed, not yet with the five seeds, the eight-tone
+- Target 1 is measured on the RTL from 100 to 900 MHz and on the model's
+  closed loop with four traffic tones and a sweep that avoids the exact
+  k·fs/(2M) frequencies, and target 2 on the RTL with one plant seed, not yet with the five seeds, the eight-tone
   traffic, the fixed error patterns and the alias frequencies of the
   verification plan. Of the long runs in `make test-long`,
-  `target_convergence_237`, `_1013` and `_1787` and `case3_alias` were run
-  and pass, and `case1_broadband` was run and matches the model frame by
-  frame. `target_spur_a`, `target_spur_b`, `case4_gaussian` and `stats_dr1`
-  were not run to the end. `case1_broadband` and `case4_gaussian` compare
+  `target_convergence_237`, `_1013` and `_1787`, `target_spur_a` (100 to
+  900 MHz) and `case3_alias` were run and pass, and `case1_broadband` was run
+  and matches the model frame by frame. `target_spur_b` (1 to 1.8 GHz),
+  `case4_gaussian`, `stats_dr1` and the `_all` unit runs were not run to the
+  end. `case1_broadband` and `case4_gaussian` compare
   with the model only: the model cannot yet apply the active coefficients to
   the measurement tones, so their spur checks are not made.
 - The skew pattern +4, 0, −4, 0 ps at (16, 12) gave −66.8 dBFS at 1.8 GHz with
