@@ -138,7 +138,7 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
 | target 1 on the RTL, part a: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running, 4.7 million cycles | worst interleaving spur −80.0 dBFS over the 52 records; every frame and event equal to the model | `make test-long` (`target_spur_a`) |
 | DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −80.4 dBFS over the 16 records | `make test-long` (`case3_alias`) |
 | targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M) | worst spur −81.8, −85.4 and −81.9 dBFS on seeds 1 to 3 at (16, 12), −78.8 dBFS at (8, 12) and −75.5 dBFS at (4, 12) on seed 1, below −70 dBFS from the first window on. The gains absorb the second-order skew term at the traffic's frequencies, which keeps the 4-way builds below −70 dBFS where exact coefficients alone reach −68.8 dBFS | `make model-targets` |
-| mutants (24 of the 30 drawn so far, one line each, with `shuf`) | see `dv/mutants/mutants.tsv` and Known issues | `make mutants` |
+| mutants (24 of the 30 drawn so far, one line each, with `shuf`, in the datapath, statistics, solver and coefficient units) | 23 killed by a failing check, 1 waived as unreachable (M20, a microcode shift base the ROM never selects), none survived otherwise | `make mutants` |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
 | a commit never mixes banks: token spacing, stable pending generation, whole-bank commits, exact rollback, one generation per frame in every stage | proved, k-induction depth 4, base case 4 cycles, `sco_period`, `sco_coef` and `sco_datapath` at L = 8, M = 4, N = 4 | `make formal` |
 | an invalid window never commits, no commit while a check is pending | proved, k-induction depth 4, base case 4 cycles, `sco_period` and `sco_coef` at M = 4, N = 4 with the full window and solve slot | `make formal` |
@@ -208,5 +208,6 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
 - The coefficient unit's own testbench (`dv/tb/coef`) has a reference
   written by the unit's designer, which follows the RTL's structure. The
   independent check of that unit is the core-level tests against the model.
-- CI takes longer than the ten minutes it aims at, mostly Verilator builds of
-  the core-level and unit testbenches.
+- CI takes about 21 minutes on a clean clone with 8 cores (`.ci/run`),
+  against the ten it aims at, mostly Verilator builds of the top, core,
+  datapath and unit testbenches.
