@@ -263,6 +263,154 @@ Adaptation runs while ``ADAPT_EN`` is set, no bypass bit of ``ctrl_i`` is set
 and freeze is not asserted. Every change of ``running`` is a change of
 ownership, and the core clears the spare in the cycle in which it is seen.
 
+Histogram runs
+--------------
+
+``sco_hist`` counts the code frame at the ingress output (``code_frame_o`` of
+the datapath), which reaches the statistics tap ``HIST_LEAD`` = 26 cycles
+later. ``sco_period`` presents ``ahead_accum_o`` for that frame: it is high in
+cycle *t* exactly when ``period_t.phase`` will be ``PHASE_ACCUM`` in cycle
+*t* + 26, computed by a second sequencer that runs 26 cycles ahead on the
+valid bits at the ingress output (an assertion compares the two).
+
+A start (``hist_start_t``, from the table loop at a decision point or from
+the register file for a capture) in cycle *s* clears the RAMs in cycles
+*s* + 1 to *s* + 2^(N−1), two counters per word, and the run counts from
+cycle *s* + 2^(N−1) + 1 on. A frame at the ingress output in a cycle *t* in
+which the run counts is counted when it is valid and ``ahead_accum_o`` is
+high. Lane RAM *r* counts lane *s*\ :sub:`c` + *r* · M, where *s*\ :sub:`c`
+is the slot whose lane carries channel *c* in the frame's own channel field
+(``ctl.chan``), and the ensemble RAM counts lane *i* mod L in the *i*-th
+counted frame.
+
+* A run finishes with the frame that brings its samples to 2^``RUN_LOG2``.
+  If that frame is at the ingress output in cycle *t*, ``hist_run_t.done``
+  pulses in cycle *t* + ``HIST_END_DELAY`` (4), when every increment has
+  been written and the five totals hold their final values.
+* A run is abandoned in cycle *t* when, in that cycle and while it clears or
+  counts (before the frame that finishes it), one of these holds, and
+  ``done`` pulses in cycle *t* + 1 with ``abandoned`` and the first cause
+  that applies: a frame at the ingress output is not valid while
+  ``ahead_accum_o`` is high and the run counts (``LOG_RUN_GAP``), the run's
+  channel is excluded (``excluded_o`` of the health unit, ``LOG_RUN_EXCLUSION``),
+  or freeze is asserted, the newest lane map differs from the one of the
+  cycle before, or ownership changes (``running`` differs from the cycle
+  before, ``LOG_RUN_ABANDONED``).
+* The records of ``hist_run_t`` (channel, source, totals) hold from the
+  ``done`` pulse until the next one. The totals of an abandoned run are those
+  counted so far.
+
+No start arrives while a run clears or counts (an assertion checks it). The
+RAM port (``hist_req_t``, ``hist_rsp_t``) serves one owner: the solver while
+adaptation runs, software otherwise. A request in cycle *t* is answered in
+cycle *t* + 2 (``HIST_READ_LATENCY``), and a read returns every write
+requested in an earlier cycle. The port is not served while a run clears or
+counts, and its owner does not use it then.
+
+Table loop
+----------
+
+``sco_tloop`` runs the table loop of :doc:`calibration`. It arms runs,
+starts the table program, makes the table eligible and drops it, and keeps
+the refresh queue. Its cycle rules are these:
+
+* A run is armed at decision point *d* when, in cycle *d* − 1, adaptation
+  runs, ``KIND_EN`` bit 3 is set in the configuration in effect, freeze is
+  not asserted, the RAMs are free and the channel chosen below is not
+  excluded. The start is presented in cycle *d*, with the channel and the
+  ``RUN_LOG2``, ``EXC_MIN``, ``ENS_MIN`` and ``SMOOTH_SHIFT`` in effect in
+  cycle *d*, which the run and its table program keep (``table_job_t``).
+* The channel is the lowest-numbered channel that is queued for a refresh
+  and not excluded, or else the first channel after the channel of the
+  previous run, in round-robin order, that is not excluded. Before the first
+  run the previous channel is M − 1.
+* The RAMs are free from reset, from the cycle after the ``done`` pulse of a
+  run that was abandoned, from the cycle after a run was judged invalid, from
+  cycle *d* − 1 of the eligibility decision point *d* of a valid run, and
+  from the cycle after its table was dropped. A run that ended valid keeps
+  them until then, and so does its table program.
+* The health unit judges a finished run in the cycle after its ``done``
+  pulse (``run_judged_o`` with ``run_valid_o``). *d*\ :sub:`0` is that cycle
+  for a valid run of the table loop, or the first later cycle in which the
+  spare is free: not locked (``spare_lock``) and not holding a table that
+  waits for its commit. The table program starts (``table_start_o``) in
+  cycle *d*\ :sub:`0` + 1.
+* Let *d*\ :sub:`1` be the first decision point after *d*\ :sub:`0`. Every
+  later decision point adds 2^W + 29 to a credit, with W of the period that
+  ends there. The eligibility decision point is the first at which the credit
+  reaches ``TABLE_BOUND`` = 2^(N+6) + 2^(N−1) + 8. With a constant W it is
+  the E-th decision point after *d*\ :sub:`0`, as in :doc:`calibration`.
+* In cycle *d* − 1 of the eligibility decision point *d* the table program
+  has ended and its verify pass has ended (assertion). If the pass ended with
+  ``VERIFY_PASS`` and the spare is verified with tag ``WRITER_SOLVER``, the
+  table waits: ``table_ready_o`` is high from cycle *d* − 1 until the
+  decision point whose token swaps it (``ACTION_TABLE``), with
+  ``table_chan_o`` the run's channel. Otherwise ``verify_fault_o`` pulses in
+  cycle *d* − 1 with the channel, and the health unit raises the verify
+  fault.
+* A valid run whose table is not yet swapped (waiting for the spare, in its
+  program or waiting for row 8) is dropped in cycle *t* when its channel is excluded,
+  freeze is asserted or ownership changes in cycle *t*: the program is
+  aborted (``table_abort_o``), ``table_ready_o`` falls in cycle *t* + 1 and
+  ``spare_clear_o`` pulses in cycle *t* when the program has started. A
+  dropped table frees the spare and the RAMs.
+* The queue bit of a channel is set by ``event_o.retire`` and cleared when a
+  table swap of that channel is confirmed (``event_o.confirm`` with the swap
+  under check). Reset clears the queue.
+
+The table program yields to the window program: it runs in chunks of at most
+``CHUNK`` = 512 cycles and starts no chunk that could still run at solve slot
+cycle 128, so the window program always starts at cycle 128, and the table
+program waits while the spare is locked. Its worst-case length is counted
+from the microcode and checked by an assertion against 2^(N+6) cycles of
+solver time. A change of ownership or ``table_abort_i`` aborts it; it then
+writes nothing more.
+
+Exclusion and the rest of health
+--------------------------------
+
+* Stuck channels. The health unit registers ``stuck_o`` and the channel field
+  of the code frame at the ingress output (the active lane map) of cycle *t*,
+  and in cycle *t* + 1 excludes every channel that is stuck by the rule of
+  :doc:`health`. The exclusion event is in cycle *t* + 1 and the mask shows it
+  from cycle *t* + 2.
+* Dead channels. The verdict that excludes a dead channel does so in the
+  cycle in which ``verdict_t.done`` rises, which is the cycle of the exclusion
+  event.
+* ``exclude_clear_i`` clears mask bits at the edge that ends its cycle, and a
+  bit set by an exclusion at the same edge stays set.
+* An exclusion that leaves two or more channels excluded raises the exclusion
+  fault in the cycle of its exclusion event, with the channel just excluded
+  (the lowest, when several are excluded in one cycle).
+* Reason 5 holds when the mask changed between settle 0 and the cycle before
+  ``done`` rises. The included slots are latched at settle 0 (as above).
+* Run verdicts. In the cycle after a ``done`` pulse the health unit judges a
+  finished run (``LOG_RUN_FEW_CODES``, then ``LOG_RUN_RAIL``) and logs an
+  invalid or abandoned run with its cause and channel; that cycle is the
+  event cycle of the entry. Captures are judged and logged the same way.
+* The verify fault is raised in the cycle of ``verify_fault_o`` of the table
+  loop, and the exclusion fault as stated. Every fault event at its source in
+  cycle *t* sets its bit at the edge that ends cycle *t*, except that the
+  stuck test adds its register stage, so freeze follows a fault condition
+  within ``FREEZE_BOUND`` = 3 cycles.
+* The fault log FIFO holds 32 ``log_entry_t``. The entry of ``log_o`` is
+  pushed in its cycle. ``log_pop_i`` removes the head at the edge that ends
+  its cycle; a pop of an empty log does nothing; a push into a full log at
+  the edge of a pop is kept; any other push into a full log is dropped,
+  ``log_lost_o`` pulses in that cycle and the overflow flag is set until
+  ``log_overflow_clear_i`` (a set at the same edge wins).
+
+Interrupt events
+----------------
+
+``irq_event_o`` has one bit per ``IRQ_RAW`` bit (``IRQ_*`` of the package)
+and pulses in the cycle of the event: a ``FAULT`` bit rises, ``log_o`` is
+pushed into the log, ``log_lost_o``, ``verdict_t.done`` rises, a token
+commits (``ACTION_COMMIT``, ``ACTION_TABLE`` or a software commit), a token
+rolls back, ``event_o.confirm``, an ``EXCLUDE`` bit rises, ``parity_chan_o``
+is not zero, a verify pass started by ``verify_start_i`` ends, a capture
+ends (its ``done`` pulse), ``sw_taken_o``, ``overrun_o`` rises.
+
 Ports
 -----
 
@@ -533,3 +681,139 @@ Ports
      - out
      -
      - fault bits, freeze and the log entry of this cycle
+
+.. list-table:: unit ports of the table loop (clock and reset omitted)
+   :header-rows: 1
+   :widths: 14 26 6 22 32
+
+   * - Unit
+     - Port
+     - Dir
+     - Type
+     - Meaning
+   * - period
+     - ``ahead_accum_o``
+     - out
+     - logic
+     - the frame at the ingress output will be an accumulation frame at the
+       tap
+   * - hist
+     - ``frame_i``, ``ahead_accum_i``
+     - in
+     - ``code_frame_t``, logic
+     - frame at the ingress output
+   * -
+     - ``start_i``
+     - in
+     - ``hist_start_t``
+     - start of a run or capture
+   * -
+     - ``frozen_i``, ``owner_change_i``, ``lanemap_i``, ``excluded_i``
+     - in
+     - logic, logic, ``lanemap_t``, ``logic [M]``
+     - abandon causes; ``lanemap_i`` is the newest lane map
+   * -
+     - ``req_i``, ``rsp_o``
+     -
+     - ``hist_req_t``, ``hist_rsp_t``
+     - RAM port of the owner
+   * -
+     - ``run_o``, ``busy_o``
+     - out
+     - ``hist_run_t``, logic
+     - last run, a run clears or counts
+   * - tloop
+     - ``period_i``, ``cfg_i``, ``running_i``, ``frozen_i``, ``excluded_i``
+     - in
+     -
+     - as above
+   * -
+     - ``event_i``, ``spare_lock_i``, ``spare_status_i``
+     - in
+     - ``coef_event_t``, logic, ``spare_status_t``
+     - decisions, lock and spare state
+   * -
+     - ``run_i``, ``run_judged_i``, ``run_valid_i``
+     - in
+     - ``hist_run_t``, logic, logic
+     - run end and its verdict
+   * -
+     - ``hist_start_o``
+     - out
+     - ``hist_start_t``
+     - armed run
+   * -
+     - ``table_start_o``, ``table_job_o``, ``table_abort_o``, ``table_done_i``
+     -
+     - logic, ``table_job_t``, logic, logic
+     - table program control; ``table_done_i`` pulses when the program has
+       written every pair and started its verify pass
+   * -
+     - ``table_ready_o``, ``table_chan_o``
+     - out
+     - logic, ``chan_t``
+     - eligible verified table, to the coefficient unit
+   * -
+     - ``verify_fault_o``, ``verify_chan_o``
+     - out
+     - logic, ``chan_t``
+     - verify fault event
+   * -
+     - ``spare_clear_o``
+     - out
+     - logic
+     - clear the spare of a dropped table
+   * - solver
+     - ``table_start_i``, ``table_job_i``, ``table_abort_i``, ``table_done_o``
+     -
+     -
+     - table program control, as at the table loop
+   * -
+     - ``hist_req_o``, ``hist_rsp_i``
+     -
+     - ``hist_req_t``, ``hist_rsp_t``
+     - histogram RAM port
+   * -
+     - ``tbl_req_o``, ``tbl_ready_i``, ``tbl_refused_i``, ``spare_lock_i``
+     -
+     - ``tbl_req_t``, logic, logic, logic
+     - spare port, shared with software by ownership
+   * -
+     - ``verify_start_o``, ``table_busy_o``
+     - out
+     - logic
+     - verify pass of the written table, program running
+   * - health
+     - ``stuck_i``, ``lane_chan_i``
+     - in
+     - ``logic [L]``, ``chan_t [L]``
+     - ingress stuck flags and the channel field of the code frame
+   * -
+     - ``exclude_clear_i``
+     - in
+     - ``logic [M]``
+     - ``EXCLUDE`` W1C
+   * -
+     - ``run_i``, ``run_judged_o``, ``run_valid_o``
+     -
+     - ``hist_run_t``, logic, logic
+     - run verdict, in the cycle after ``done`` (replaces ``run_log_i``)
+   * -
+     - ``log_pop_i``, ``log_overflow_clear_i``
+     - in
+     - logic
+     - fault log readout
+   * -
+     - ``log_head_o``, ``log_count_o``, ``log_overflow_o``, ``log_lost_o``
+     - out
+     - ``log_entry_t``, ``logic [6]``, logic, logic
+     - oldest entry, entries held, overflow flag, an entry dropped
+
+``sco_core`` adds these ports for the register file: ``exclude_clear_i``,
+``log_pop_i``, ``log_overflow_clear_i``, ``log_head_o``, ``log_count_o``,
+``log_overflow_o``, ``hist_capture_i`` (``hist_start_t``, run length taken
+from the configuration in effect), ``hist_req_i``, ``hist_rsp_o``,
+``hist_run_o``, ``hist_busy_o`` and ``irq_event_o`` (``logic [NUM_IRQ]``).
+The spare port of ``sco_datapath`` takes the solver's requests while
+adaptation runs and the software's otherwise, and a verify pass starts from
+either.

@@ -230,9 +230,10 @@ that caused it stays.
      - ``LOG_FAULT_ARITHMETIC``, 0
    * - 3
      - verify
-     - ``sco_lutpool``
-     - a verify pass of a solver table ends with a result other than
-       ``VERIFY_PASS``
+     - ``sco_tloop``
+     - the verify pass of a solver table ended with a result other than
+       ``VERIFY_PASS``, judged in the cycle before its eligibility decision
+       point (see :doc:`core`)
      - ``LOG_FAULT_VERIFY``, channel of the run
    * - 4
      - exclusion

@@ -454,6 +454,88 @@ package sco_pkg;
     logic [NUM_CHANNELS-1:0]   included_slots;
   } core_status_t;
 
+  // histogram RAMs: P lane RAMs and the ensemble RAM, two 32-bit counters per word
+  localparam int unsigned NUM_HIST_RAMS = LANES_PER_CHANNEL + 1;
+  localparam int unsigned HIST_RAM_W = $clog2(NUM_HIST_RAMS + 1);
+  localparam int unsigned HIST_COUNT_W = 32;
+  localparam int unsigned HIST_WORD_W = 2 * HIST_COUNT_W;
+  localparam int unsigned HIST_LEAD = LUTPOOL_LATENCY + OGAIN_LATENCY + SKEW_LATENCY;
+  localparam int unsigned HIST_CLEAR_CYCLES = NUM_PAIRS;
+  localparam int unsigned HIST_END_DELAY = 4;
+  localparam int unsigned HIST_READ_LATENCY = 2;
+
+  typedef logic [HIST_RAM_W-1:0] hist_ram_t;
+  typedef logic [HIST_COUNT_W-1:0] hist_count_t;
+
+  // word access to one histogram RAM: code 2p in bits 31:0, code 2p + 1 in bits 63:32
+  typedef struct packed {
+    logic                   valid;
+    logic                   write;
+    hist_ram_t              ram;
+    pair_t                  pair;
+    logic [HIST_WORD_W-1:0] wdata;
+  } hist_req_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [HIST_WORD_W-1:0] rdata;
+  } hist_rsp_t;
+
+  // start of a table loop run or a software capture
+  typedef struct packed {
+    logic       valid;
+    logic       capture;
+    chan_t      chan;
+    logic [4:0] run_log2;
+  } hist_start_t;
+
+  // the last run that ended; done pulses for one cycle, the records hold until the next end
+  typedef struct packed {
+    logic        done;
+    logic        capture;
+    logic        abandoned;
+    log_code_e   cause;
+    chan_t       chan;
+    hist_count_t samples;
+    hist_count_t rail_low;
+    hist_count_t rail_high;
+    hist_count_t overrange;
+    hist_count_t distinct;
+  } hist_run_t;
+
+  // table program parameters, those in effect when its run was armed
+  typedef struct packed {
+    chan_t       chan;
+    logic [4:0]  run_log2;
+    logic [15:0] exc_min;
+    logic [15:0] ens_min;
+    logic [2:0]  smooth_shift;
+  } table_job_t;
+
+  // fault log readout
+  localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
+
+  // interrupt events, one bit per IRQ_RAW bit
+  localparam int unsigned IRQ_FAULT = 0;
+  localparam int unsigned IRQ_LOG = 1;
+  localparam int unsigned IRQ_LOG_OVERFLOW = 2;
+  localparam int unsigned IRQ_WINDOW = 3;
+  localparam int unsigned IRQ_COMMIT = 4;
+  localparam int unsigned IRQ_ROLLBACK = 5;
+  localparam int unsigned IRQ_CONFIRM = 6;
+  localparam int unsigned IRQ_EXCLUDE = 7;
+  localparam int unsigned IRQ_PARITY = 8;
+  localparam int unsigned IRQ_VERIFY_DONE = 9;
+  localparam int unsigned IRQ_HIST_DONE = 10;
+  localparam int unsigned IRQ_APPLIED = 11;
+  localparam int unsigned IRQ_OVERRUN = 12;
+  localparam int unsigned NUM_IRQ = 13;
+
+  // table loop bound: table program and verify pass, in cycles of solver time
+  localparam int unsigned TABLE_PROGRAM_CYCLES = 1 << (CODE_WIDTH + 6);
+  localparam int unsigned TABLE_BOUND = TABLE_PROGRAM_CYCLES + NUM_PAIRS + 8;
+  localparam int unsigned PERIOD_CREDIT_EXTRA = SETTLE_FRAMES + TRANSIT_FRAMES;
+
   // reset values
   function automatic lanemap_t lanemap_identity();
     lanemap_t map;
