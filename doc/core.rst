@@ -813,7 +813,10 @@ Ports
 ``log_pop_i``, ``log_overflow_clear_i``, ``log_head_o``, ``log_count_o``,
 ``log_overflow_o``, ``hist_capture_i`` (``hist_start_t``, run length taken
 from the configuration in effect), ``hist_req_i``, ``hist_rsp_o``,
-``hist_run_o``, ``hist_busy_o`` and ``irq_event_o`` (``logic [NUM_IRQ]``).
+``hist_run_o``, ``hist_busy_o``, ``irq_event_o`` (``logic [NUM_IRQ]``),
+``table_busy_o`` (the table loop holds a table from the start of its program
+until it is swapped or dropped) and ``snap_copy_o`` (``logic [2]``, pulses in
+the cycle in which the half (bit 0) or the full (bit 1) snapshot is copied).
 The spare port of ``sco_datapath`` takes the solver's requests while
 adaptation runs and the software's otherwise, and a verify pass starts from
 either.
