@@ -351,7 +351,8 @@ the refresh queue. Its cycle rules are these:
 * A valid run whose table is not yet swapped (waiting for the spare, in its
   program or waiting for row 8) is dropped in cycle *t* when its channel is excluded,
   freeze is asserted or ownership changes in cycle *t*: the program is
-  aborted (``table_abort_o``), ``table_ready_o`` falls in cycle *t* + 1 and
+  aborted (``table_abort_o``), ``table_ready_o`` is low from cycle *t* on, so
+  no decision point swaps a dropped table, and
   ``spare_clear_o`` pulses in cycle *t* when the program has started. A
   dropped table frees the spare and the RAMs.
 * The queue bit of a channel is set by ``event_o.retire`` and cleared when a
@@ -378,7 +379,9 @@ Exclusion and the rest of health
   cycle in which ``verdict_t.done`` rises, which is the cycle of the exclusion
   event.
 * ``exclude_clear_i`` clears mask bits at the edge that ends its cycle, and a
-  bit set by an exclusion at the same edge stays set.
+  bit set by an exclusion at the same edge stays set. A test that finds a
+  channel whose bit is set in that cycle excludes nothing new, so a channel
+  that stays stuck keeps its bit through a clear with no new event.
 * An exclusion that leaves two or more channels excluded raises the exclusion
   fault in the cycle of its exclusion event, with the channel just excluded
   (the lowest, when several are excluded in one cycle).
