@@ -213,10 +213,10 @@ cycle.
      - 3 to 2^(N−1) + 10
      - as for a write, plus the two-cycle read
    * - ``HIST_DATA`` read
-     - 1 to 4
+     - 3 to 4
      - histogram RAM read
    * - ``SNAP_LO`` read
-     - 1 to 4096
+     - 3 to 4096
      - snapshot read port, where the APB has the lowest priority
 
 ``prdata_o`` is zero in every cycle that does not complete a read, and
