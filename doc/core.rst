@@ -112,8 +112,9 @@ All times are solve slot cycles, counted by ``period_t.count``.
        start reading. The window program starts when adaptation runs in this
        cycle, and takes the included slots, the lane map, the active gains
        and the configuration as they are in this cycle
-   * - by 1023
-     - the verdict (``verdict_t.done``) and the metric are ready
+   * - 1023
+     - the verdict is presented (``verdict_t.done`` rises in this cycle,
+       whenever its arithmetic ended) and the metric is ready
    * - by 3583
      - the window program is done (``proposal_t.done``)
    * - 3584
@@ -300,7 +301,12 @@ counted frame.
   ``done`` pulse until the next one. The totals of an abandoned run are those
   counted so far.
 
-No start arrives while a run clears or counts (an assertion checks it). The
+``busy_o`` is high from the cycle after a start while the run clears or
+counts and until its records are loaded, which is cycle *t* + 3 after a
+finishing frame in cycle *t* and cycle *t* + 1 after an abandon in cycle
+*t*. No start and no port request arrives while it is high (assertions check
+both), and a port request answers two cycles later, with zero data for a
+write. The
 RAM port (``hist_req_t``, ``hist_rsp_t``) serves one owner: the solver while
 adaptation runs, software otherwise. A request in cycle *t* is answered in
 cycle *t* + 2 (``HIST_READ_LATENCY``), and a read returns every write
