@@ -6,9 +6,11 @@ module sco_period
     input  logic     clk_i,
     input  logic     rst_ni,
     input  logic     tap_valid_i,
+    input  logic     ahead_valid_i,
     input  cal_cfg_t cfg_i,
     output cal_cfg_t cfg_o,
-    output period_t  period_o
+    output period_t  period_o,
+    output logic     ahead_accum_o
 );
 
   localparam int unsigned SOLVE_LAST = SOLVE_FRAMES - 1;
@@ -125,6 +127,73 @@ module sco_period
 
   assign cfg_o = cfg_q;
 
+  // The same sequence, HIST_LEAD cycles ahead on the valid bits at the ingress output. The
+  // configuration changes only at a decision point of the tap sequence, which the ahead copy
+  // passes in its transit, so both see the same window length for every window.
+  phase_e ahead_phase_q;
+  count_t ahead_count_q;
+  phase_e ahead_phase;
+  count_t ahead_count;
+  phase_e ahead_phase_d;
+  count_t ahead_count_d;
+
+  always_comb begin
+    ahead_phase = ahead_phase_q;
+    ahead_count = ahead_count_q;
+    if (ahead_phase_q == PHASE_WAIT && ahead_valid_i) begin
+      ahead_phase = PHASE_SETTLE;
+      ahead_count = '0;
+    end
+
+    ahead_phase_d = ahead_phase;
+    ahead_count_d = ahead_count + count_t'(1);
+    case (ahead_phase)
+      PHASE_WAIT: begin
+        ahead_count_d = '0;
+      end
+      PHASE_SETTLE: begin
+        if (ahead_count != '0) begin
+          ahead_phase_d = PHASE_ACCUM;
+          ahead_count_d = '0;
+        end
+      end
+      PHASE_ACCUM: begin
+        if (ahead_count == accum_last) begin
+          ahead_phase_d = PHASE_SOLVE;
+          ahead_count_d = '0;
+        end
+      end
+      PHASE_SOLVE: begin
+        if (ahead_count == count_t'(SOLVE_LAST)) begin
+          ahead_phase_d = PHASE_TRANSIT;
+          ahead_count_d = '0;
+        end
+      end
+      PHASE_TRANSIT: begin
+        if (ahead_count == count_t'(TRANSIT_LAST)) begin
+          ahead_phase_d = PHASE_WAIT;
+          ahead_count_d = '0;
+        end
+      end
+      default: begin
+        ahead_phase_d = PHASE_WAIT;
+        ahead_count_d = '0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_phase_q <= PHASE_WAIT;
+      ahead_count_q <= '0;
+    end else begin
+      ahead_phase_q <= ahead_phase_d;
+      ahead_count_q <= ahead_count_d;
+    end
+  end
+
+  assign ahead_accum_o = ahead_phase_q == PHASE_ACCUM;
+
   `SCO_ASSERT_KNOWN(period_known_a, period_o)
   `SCO_ASSERT(window_legal_a, !first_q |-> cfg_q.window_log2 == window_log2)
   `SCO_ASSERT(settle_pair_a,
@@ -134,5 +203,19 @@ module sco_period
   `SCO_ASSERT(transit_after_decision_a,
               period_o.decision |=> period_o.phase == PHASE_TRANSIT && period_o.count == 0)
   `SCO_COVER(settle_wait_c, phase_q == PHASE_WAIT && !tap_valid_i)
+
+`ifndef SYNTHESIS
+  logic [HIST_LEAD-1:0] ahead_accum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_accum_q <= '0;
+    end else begin
+      ahead_accum_q <= {ahead_accum_q[HIST_LEAD-2:0], ahead_accum_o};
+    end
+  end
+
+  `SCO_ASSERT(ahead_accum_lead_a, ahead_accum_q[HIST_LEAD-1] == (period_o.phase == PHASE_ACCUM))
+`endif
 
 endmodule

@@ -76,9 +76,11 @@ module sco_generation_harness
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .tap_valid_i(sample_frame.ctl.valid),
+      .ahead_valid_i(code_frame.ctl.valid),
       .cfg_i      (cfg_i),
       .cfg_o      (cfg),
-      .period_o   (period)
+      .period_o   (period),
+      .ahead_accum_o()
   );
 
   sco_coef u_coef (
@@ -125,6 +127,7 @@ module sco_generation_harness
       .pending_i        (pending),
       .stuck_threshold_i(stuck_threshold_i),
       .overrange_clear_i(overrange_clear_i),
+      .excluded_i       (excluded_i),
       .stuck_o          (stuck),
       .overrange_count_o(overrange_count),
       .code_frame_o     (code_frame),

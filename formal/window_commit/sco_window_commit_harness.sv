@@ -3,7 +3,7 @@ module sco_window_commit_harness
 (
     input logic                          clk_i,
     input logic                          rst_ni,
-    input logic                          tap_valid_i,
+    input logic                          ahead_valid_i,
     input cal_cfg_t                      cfg_i,
     input ctrl_t                         ctrl_i,
     input logic                          running_i,
@@ -37,13 +37,29 @@ module sco_window_commit_harness
   logic        token_flight;
   logic        token_wait;
 
+  // the tap sees the ingress output's valid bits HIST_LEAD cycles later
+  logic [HIST_LEAD-1:0] valid_pipe_q;
+  logic                 tap_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_pipe_q <= '0;
+    end else begin
+      valid_pipe_q <= {valid_pipe_q[HIST_LEAD-2:0], ahead_valid_i};
+    end
+  end
+
+  assign tap_valid = valid_pipe_q[HIST_LEAD-1];
+
   sco_period u_period (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .tap_valid_i(tap_valid_i),
-      .cfg_i      (cfg_i),
-      .cfg_o      (cfg),
-      .period_o   (period)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tap_valid_i  (tap_valid),
+      .ahead_valid_i(ahead_valid_i),
+      .cfg_i        (cfg_i),
+      .cfg_o        (cfg),
+      .period_o     (period),
+      .ahead_accum_o()
   );
 
   sco_coef u_coef (

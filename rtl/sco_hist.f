@@ -1,0 +1,2 @@
+rtl/sco_hist_ram.sv
+rtl/sco_hist.sv
