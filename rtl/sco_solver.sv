@@ -18,7 +18,19 @@ module sco_solver
     input  stats_rsp_t                    snap_rsp_i,
     output proposal_t                     proposal_o,
     output logic                          busy_o,
-    output logic                          arith_fault_o
+    output logic                          arith_fault_o,
+    input  logic                          table_start_i,
+    input  table_job_t                    table_job_i,
+    input  logic                          table_abort_i,
+    output logic                          table_done_o,
+    output hist_req_t                     hist_req_o,
+    input  hist_rsp_t                     hist_rsp_i,
+    output tbl_req_t                      tbl_req_o,
+    input  logic                          tbl_ready_i,
+    input  logic                          tbl_refused_i,
+    input  logic                          spare_lock_i,
+    output logic                          verify_start_o,
+    output logic                          table_busy_o
 );
 
   localparam int unsigned LOG_LANES_PER_CHANNEL = $clog2(LANES_PER_CHANNEL);
@@ -38,6 +50,16 @@ module sco_solver
   if (DONE_CYCLE > WINDOW_PROGRAM_END - 1) begin : g_budget
     $error("window program exceeds its budget");
   end
+
+  if (TABLE_WORST_CYCLES > TABLE_PROGRAM_CYCLES) begin : g_table_budget
+    $error("table program exceeds its budget");
+  end
+
+  // a chunk ends this many cycles before solve slot cycle 128 at the latest, which covers the
+  // longest divide still in flight after its last issue
+  localparam int unsigned CHUNK_DRAIN = 32;
+  localparam int unsigned CHUNK_LEAD = CHUNK_CYCLES + CHUNK_DRAIN - WINDOW_PROGRAM_START;
+  localparam int unsigned TABLE_COUNT_W = $clog2(TABLE_PROGRAM_CYCLES + 1) + 1;
 
   // program start, abort and fault
   logic busy_q;
@@ -69,6 +91,54 @@ module sco_solver
       excepted_q <= 1'b0;
     end else if (exception) begin
       excepted_q <= 1'b1;
+    end
+  end
+
+  // table program job and ownership
+  logic running_q;
+  logic table_abort;
+  logic [2:0] smooth_q;
+  logic [4:0] weight_shift_q;
+  word_t exc_min_q;
+  word_t ens_min_q;
+
+  assign table_abort = table_abort_i || (running_i != running_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q      <= 1'b0;
+      smooth_q       <= '0;
+      weight_shift_q <= '0;
+      exc_min_q      <= '0;
+      ens_min_q      <= '0;
+    end else begin
+      running_q <= running_i;
+      if (table_start_i) begin
+        smooth_q       <= table_job_i.smooth_shift;
+        // the weight is fY >> (RUN_LOG2 - N - 4), taken from a field that holds fY << 8
+        weight_shift_q <= table_job_i.run_log2 - 5'(CODE_WIDTH) + 5'd4;
+        exc_min_q      <= word_t'(table_job_i.exc_min) <<< 8;
+        ens_min_q      <= word_t'(table_job_i.ens_min);
+      end
+    end
+  end
+
+  // room for a chunk: the window program idle and solve slot cycle 128 far enough away
+  logic chunk_room;
+  logic [COUNT_FRAME_W:0] frames_left;
+
+  assign frames_left = ({1'b0, COUNT_FRAME_W'(1)} << period_i.window_log2) - {1'b0, period_i.count};
+
+  always_comb begin
+    case (period_i.phase)
+      PHASE_SOLVE: begin
+        chunk_room = period_i.count >= COUNT_FRAME_W'(WINDOW_PROGRAM_START) && !busy_q && !start;
+      end
+      PHASE_ACCUM: chunk_room = frames_left >= (COUNT_FRAME_W + 1)'(CHUNK_LEAD);
+      default: chunk_room = 1'b1;
+    endcase
+    if (spare_lock_i || table_abort) begin
+      chunk_room = 1'b0;
     end
   end
 
@@ -189,70 +259,163 @@ module sco_solver
   kind_e out_kind;
   chan_t out_slot;
   resid_t out_value;
+  logic pred_ok;
+  logic in_table;
+  pair_t issue_pair;
+  hist_req_t hist_read;
+  hist_req_t hist_write;
+  logic hist_write_x1;
+  hist_ram_t hist_write_x1_ram;
+  pair_t hist_write_x1_pair;
+  logic macc_busy;
+  logic tbl_push;
+  pair_t tbl_push_pair;
+  entry_t [1:0] tbl_push_data;
+  logic tbl_write_x1;
+  logic table_running;
+  logic chunk;
+  logic table_fault;
+  tbl_req_t tbl_q;
 
   sco_solver_seq u_seq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (start),
-      .abort_i        (abort),
-      .included_i     (included_q),
-      .set_p1_i       (set_p1),
-      .set_p2_i       (set_p2),
-      .set_p3_i       (set_p3),
-      .rotate_i       (rotate),
-      .held_i         (held),
-      .cf_i           (cf),
-      .flags_pending_i(flags_pending),
-      .write_addr_i   (write_addr),
-      .write_pending_i(write_pending),
-      .div_busy_i     (div_busy),
-      .sqrt_busy_i    (sqrt_busy),
-      .snap_gnt_i     (snap_gnt_i),
-      .snap_req_o     (snap_req_o),
-      .issue_o        (issue),
-      .enable_o       (enable),
-      .uop_o          (uop),
-      .addr_d_o       (addr_d),
-      .addr_a_o       (addr_a),
-      .addr_b_o       (addr_b),
-      .slot_o         (issue_slot),
-      .read_a_o       (read_a),
-      .read_b_o       (read_b),
-      .running_o      (seq_running)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .start_i             (start),
+      .abort_i             (abort),
+      .table_start_i       (table_start_i),
+      .table_abort_i       (table_abort),
+      .chunk_room_i        (chunk_room),
+      .spare_lock_i        (spare_lock_i),
+      .tbl_ready_i         (tbl_ready_i),
+      .tbl_full_i          (tbl_q.valid),
+      .tbl_write_x1_i      (tbl_write_x1),
+      .hist_write_x1_i     (hist_write_x1),
+      .hist_write_x1_ram_i (hist_write_x1_ram),
+      .hist_write_x1_pair_i(hist_write_x1_pair),
+      .hist_write_x2_i     (hist_write.valid),
+      .macc_busy_i         (macc_busy),
+      .included_i          (included_q),
+      .set_p1_i            (set_p1),
+      .set_p2_i            (set_p2),
+      .set_p3_i            (set_p3),
+      .rotate_i            (rotate),
+      .held_i              (held),
+      .cf_i                (cf),
+      .flags_pending_i     (flags_pending),
+      .write_addr_i        (write_addr),
+      .write_pending_i     (write_pending),
+      .div_busy_i          (div_busy),
+      .sqrt_busy_i         (sqrt_busy),
+      .snap_gnt_i          (snap_gnt_i),
+      .snap_req_o          (snap_req_o),
+      .hist_read_o         (hist_read),
+      .verify_start_o      (verify_start_o),
+      .issue_o             (issue),
+      .enable_o            (enable),
+      .pred_ok_o           (pred_ok),
+      .table_o             (in_table),
+      .pair_o              (issue_pair),
+      .uop_o               (uop),
+      .addr_d_o            (addr_d),
+      .addr_a_o            (addr_a),
+      .addr_b_o            (addr_b),
+      .slot_o              (issue_slot),
+      .read_a_o            (read_a),
+      .read_b_o            (read_b),
+      .running_o           (seq_running),
+      .table_running_o     (table_running),
+      .chunk_o             (chunk)
   );
 
   sco_solver_exec u_exec (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (start),
-      .abort_i        (abort),
-      .issue_i        (issue),
-      .enable_i       (enable),
-      .uop_i          (uop),
-      .addr_d_i       (addr_d),
-      .addr_a_i       (addr_a),
-      .addr_b_i       (addr_b),
-      .slot_i         (issue_slot),
-      .read_a_i       (read_a),
-      .read_b_i       (read_b),
-      .gain_i         (gain_word),
-      .hw_i           (hw),
-      .lg_i           (lg_q),
-      .snap_rsp_i     (snap_rsp_i),
-      .held_o         (held),
-      .cf_o           (cf),
-      .flags_pending_o(flags_pending),
-      .write_addr_o   (write_addr),
-      .write_pending_o(write_pending),
-      .div_busy_o     (div_busy),
-      .sqrt_busy_o    (sqrt_busy),
-      .out_valid_o    (out_valid),
-      .out_kind_o     (out_kind),
-      .out_slot_o     (out_slot),
-      .out_value_o    (out_value),
-      .end_o          (exec_end),
-      .fault_o        (exec_fault)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .start_i             (start),
+      .abort_i             (abort),
+      .table_abort_i       (table_abort),
+      .issue_i             (issue),
+      .enable_i            (enable),
+      .pred_ok_i           (pred_ok),
+      .table_i             (in_table),
+      .pair_i              (issue_pair),
+      .uop_i               (uop),
+      .addr_d_i            (addr_d),
+      .addr_a_i            (addr_a),
+      .addr_b_i            (addr_b),
+      .slot_i              (issue_slot),
+      .read_a_i            (read_a),
+      .read_b_i            (read_b),
+      .gain_i              (gain_word),
+      .hw_i                (hw),
+      .lg_i                (lg_q),
+      .smooth_i            (smooth_q),
+      .weight_shift_i      (weight_shift_q),
+      .exc_min_i           (exc_min_q),
+      .ens_min_i           (ens_min_q),
+      .snap_rsp_i          (snap_rsp_i),
+      .hist_rsp_i          (hist_rsp_i),
+      .held_o              (held),
+      .cf_o                (cf),
+      .flags_pending_o     (flags_pending),
+      .write_addr_o        (write_addr),
+      .write_pending_o     (write_pending),
+      .div_busy_o          (div_busy),
+      .sqrt_busy_o         (sqrt_busy),
+      .macc_busy_o         (macc_busy),
+      .hist_write_o        (hist_write),
+      .hist_write_x1_o     (hist_write_x1),
+      .hist_write_x1_ram_o (hist_write_x1_ram),
+      .hist_write_x1_pair_o(hist_write_x1_pair),
+      .tbl_push_o          (tbl_push),
+      .tbl_push_pair_o     (tbl_push_pair),
+      .tbl_push_data_o     (tbl_push_data),
+      .tbl_write_x1_o      (tbl_write_x1),
+      .out_valid_o         (out_valid),
+      .out_kind_o          (out_kind),
+      .out_slot_o          (out_slot),
+      .out_value_o         (out_value),
+      .end_o               (exec_end),
+      .fault_o             (exec_fault),
+      .table_fault_o       (table_fault)
   );
+
+  // nothing is written from the cycle of an abort on
+  always_comb begin
+    hist_req_o = hist_write.valid ? hist_write : hist_read;
+    if (table_abort) begin
+      hist_req_o.valid = 1'b0;
+    end
+  end
+
+  // spare writes wait in one register while the spare is locked or a verify pass runs
+  logic tbl_taken;
+
+  assign tbl_taken = tbl_q.valid && tbl_ready_i && !spare_lock_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_q <= '0;
+    end else if (table_abort) begin
+      tbl_q <= '0;
+    end else if (tbl_push) begin
+      tbl_q.valid  <= 1'b1;
+      tbl_q.write  <= 1'b1;
+      tbl_q.writer <= WRITER_SOLVER;
+      tbl_q.copy   <= '0;
+      tbl_q.pair   <= tbl_push_pair;
+      tbl_q.data   <= tbl_push_data;
+    end else if (tbl_taken) begin
+      tbl_q.valid <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    tbl_req_o = tbl_q;
+    tbl_req_o.valid = tbl_q.valid && !spare_lock_i && !table_abort;
+  end
+
+  assign table_done_o = verify_start_o;
+  assign table_busy_o = table_running;
 
   // proposal
   logic done_q;
@@ -322,6 +485,40 @@ module sco_solver
     end
   end
 
+  // table program time, less the cycles it waits for the spare
+  logic [TABLE_COUNT_W-1:0] table_cycles_q;
+  logic [TABLE_COUNT_W-1:0] table_waits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_cycles_q <= '0;
+      table_waits_q  <= '0;
+    end else if (table_start_i) begin
+      table_cycles_q <= '0;
+      table_waits_q  <= '0;
+    end else if (in_table) begin
+      table_cycles_q <= table_cycles_q + 1'b1;
+      if (spare_lock_i || !tbl_ready_i || tbl_q.valid && !tbl_taken) begin
+        table_waits_q <= table_waits_q + 1'b1;
+      end
+    end
+  end
+
+  `SCO_ASSERT(solver_table_in_budget,
+              in_table |-> table_cycles_q <= TABLE_COUNT_W'(TABLE_WORST_CYCLES) + table_waits_q)
+  `SCO_ASSERT(solver_table_no_fault, !table_fault)
+  `SCO_ASSERT(solver_table_not_refused, $past(tbl_req_o.valid && tbl_ready_i) |-> !tbl_refused_i)
+  `SCO_ASSERT(solver_table_port_alone, hist_write.valid |-> !hist_read.valid)
+  // the window program starts at cycle 128 with the engine to itself
+  `SCO_ASSERT(
+      solver_starts_at_128,
+      $rose(busy_q) |-> $past
+      (period_i.phase == PHASE_SOLVE && period_i.count == COUNT_FRAME_W'(WINDOW_PROGRAM_START)))
+  `SCO_ASSERT(solver_chunk_yields, start |-> !chunk || spare_lock_i)
+  `SCO_COVER(solver_table_yields, $fell(chunk) && table_running)
+  `SCO_COVER(solver_table_after_window, in_table && period_i.phase == PHASE_SOLVE)
+  `SCO_COVER(solver_table_lock_wait, table_running && spare_lock_i)
+  `SCO_COVER(solver_table_verify, verify_start_o)
   `SCO_ASSERT(solver_cycles_in_budget, busy_q |-> cycles_q <= CYCLE_W'(WORST_CYCLES) + stalls_q)
   `SCO_ASSERT(solver_stalls_in_bound, busy_q |-> stalls_q <= CYCLE_W'(STALL_MAX))
   `SCO_ASSERT(

@@ -7,6 +7,7 @@ module sco_solver_div
     input  logic                     rst_ni,
     input  logic                     abort_i,
     input  logic                     start_i,
+    input  logic                     saturate_i,
     input  word_t                    dividend_i,
     input  word_t                    divisor_i,
     input  logic  [UNIT_WIDTH_W-1:0] width_i,
@@ -36,12 +37,19 @@ module sco_solver_div
   logic [COUNT_W-1:0] steps;
   logic too_wide;
   logic bad_divisor;
+  logic [WORD_W-1:0] upper;
+  logic overflow;
 
   assign magnitude = dividend_i[WORD_W-1] ? WORD_W'(-dividend_i) : WORD_W'(dividend_i);
   assign steps = COUNT_W'((int'(width_i) + 1) >> 1);
-  assign too_wide = (width_i < UNIT_WIDTH_W'(WORD_W)) && ((magnitude >> width_i) != '0);
+  assign too_wide = !saturate_i && (width_i < UNIT_WIDTH_W'(WORD_W))
+      && ((magnitude >> width_i) != '0);
   assign bad_divisor = divisor_i <= 0;
   assign fault_o = start_i && (too_wide || bad_divisor);
+
+  // a saturating divide keeps width_i quotient bits and starts from the bits above them
+  assign upper = saturate_i ? magnitude >> (2 * int'(steps)) : '0;
+  assign overflow = saturate_i && (REM_W'(upper) >= REM_W'($unsigned(divisor_i)));
 
   // radix-4 step
   rem_t partial;
@@ -87,6 +95,13 @@ module sco_solver_div
     end else if (abort_i) begin
       busy_q <= 1'b0;
       fix_q  <= 1'b0;
+    end else if (start_i && overflow) begin
+      busy_q      <= 1'b1;
+      fix_q       <= 1'b1;
+      negative_q  <= dividend_i[WORD_W-1];
+      count_q     <= '0;
+      quotient_q  <= (WORD_W'(1) << (2 * int'(steps))) - 1'b1;
+      remainder_q <= REM_W'(1);
     end else if (start_i) begin
       busy_q      <= 1'b1;
       fix_q       <= 1'b0;
@@ -94,7 +109,7 @@ module sco_solver_div
       count_q     <= steps;
       numerator_q <= magnitude << (WORD_W - 2 * int'(steps));
       quotient_q  <= '0;
-      remainder_q <= '0;
+      remainder_q <= REM_W'(upper);
       divisor1_q  <= REM_W'($unsigned(divisor_i));
       divisor2_q  <= REM_W'($unsigned(divisor_i)) << 1;
       divisor3_q  <= REM_W'($unsigned(divisor_i)) + (REM_W'($unsigned(divisor_i)) << 1);

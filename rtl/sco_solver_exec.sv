@@ -9,8 +9,12 @@ module sco_solver_exec
     input  logic                            rst_ni,
     input  logic                            start_i,
     input  logic                            abort_i,
+    input  logic                            table_abort_i,
     input  logic                            issue_i,
     input  logic                            enable_i,
+    input  logic                            pred_ok_i,
+    input  logic                            table_i,
+    input  pair_t                           pair_i,
     input  ucode_t                          uop_i,
     input  addr_t                           addr_d_i,
     input  addr_t                           addr_a_i,
@@ -21,7 +25,12 @@ module sco_solver_exec
     input  word_t      [  NUM_CHANNELS-1:0] gain_i,
     input  word_t      [    HW_SOURCES-1:0] hw_i,
     input  logic       [               4:0] lg_i,
+    input  logic       [               2:0] smooth_i,
+    input  logic       [               4:0] weight_shift_i,
+    input  word_t                           exc_min_i,
+    input  word_t                           ens_min_i,
     input  stats_rsp_t                      snap_rsp_i,
+    input  hist_rsp_t                       hist_rsp_i,
     output logic       [NUM_COEF_KINDS-1:0] held_o,
     output logic                            cf_o,
     output logic       [  NUM_COEF_KINDS:0] flags_pending_o,
@@ -29,12 +38,22 @@ module sco_solver_exec
     output logic       [ HAZARD_STAGES-1:0] write_pending_o,
     output logic                            div_busy_o,
     output logic                            sqrt_busy_o,
+    output logic                            macc_busy_o,
+    output hist_req_t                       hist_write_o,
+    output logic                            hist_write_x1_o,
+    output hist_ram_t                       hist_write_x1_ram_o,
+    output pair_t                           hist_write_x1_pair_o,
+    output logic                            tbl_push_o,
+    output pair_t                           tbl_push_pair_o,
+    output entry_t     [               1:0] tbl_push_data_o,
+    output logic                            tbl_write_x1_o,
     output logic                            out_valid_o,
     output kind_e                           out_kind_o,
     output chan_t                           out_slot_o,
     output resid_t                          out_value_o,
     output logic                            end_o,
-    output logic                            fault_o
+    output logic                            fault_o,
+    output logic                            table_fault_o
 );
 
   localparam int unsigned SUM_W = WORD_W + 1;
@@ -58,6 +77,10 @@ module sco_solver_exec
     logic [NUM_COEF_KINDS-1:0] kinds;
     logic   to_cf;
     logic   cf_and;
+    logic   table_op;
+    logic   pred_ok;
+    pair_t  pair;
+    logic [SEL_W-1:0] sel;
   } stage_t;
 
   stage_t x1_q;
@@ -67,7 +90,11 @@ module sco_solver_exec
 
   function automatic logic writes(op_e op);
     return op inside {OP_ADD, OP_SUB, OP_SUBMAX, OP_MAX, OP_MIN, OP_SHF, OP_SHR, OP_BITLEN, OP_MOV,
-                      OP_MUL, OP_SNAP};
+                      OP_MUL, OP_SNAP, OP_PACK, OP_SMOOTH, OP_CSEL, OP_HRD};
+  endfunction
+
+  function automatic hist_ram_t ram_of(logic [SEL_W-1:0] sel);
+    return (sel == SEL_W'(SEL_ENSEMBLE)) ? hist_ram_t'(LANES_PER_CHANNEL) : hist_ram_t'(sel);
   endfunction
 
   // issue into x1
@@ -75,18 +102,32 @@ module sco_solver_exec
   ucode_t uop_q;
 
   always_comb begin
-    x1_d         = '0;
-    x1_d.valid   = issue_i && enable_i && (uop_i.op != OP_NOP) && (uop_i.op != OP_LOOP);
-    x1_d.op      = uop_i.op;
-    x1_d.write   = x1_d.valid && writes(uop_i.op);
-    x1_d.dest    = addr_d_i;
-    x1_d.slot    = slot_i;
-    x1_d.cond    = uop_i.cond;
-    x1_d.cmp_abs = uop_i.cmp_abs;
-    x1_d.kinds   = uop_i.kinds;
-    x1_d.to_cf   = uop_i.to_cf;
-    x1_d.cf_and  = uop_i.cf_and;
+    x1_d          = '0;
+    x1_d.valid    = issue_i && enable_i && (uop_i.op != OP_NOP) && (uop_i.op != OP_LOOP);
+    x1_d.op       = uop_i.op;
+    x1_d.write    = x1_d.valid && writes(uop_i.op);
+    x1_d.dest     = addr_d_i;
+    x1_d.slot     = slot_i;
+    x1_d.cond     = uop_i.cond;
+    x1_d.cmp_abs  = uop_i.cmp_abs;
+    x1_d.kinds    = uop_i.kinds;
+    x1_d.to_cf    = uop_i.to_cf;
+    x1_d.cf_and   = uop_i.cf_and;
+    x1_d.table_op = table_i;
+    x1_d.pred_ok  = pred_ok_i;
+    x1_d.pair     = pair_i;
+    x1_d.sel      = uop_i.sel;
   end
+
+  function automatic stage_t flush_table(stage_t stage, logic flush);
+    stage_t kept;
+    kept = stage;
+    if (flush && stage.table_op) begin
+      kept.valid = 1'b0;
+      kept.write = 1'b0;
+    end
+    return kept;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -95,16 +136,16 @@ module sco_solver_exec
       x3_q  <= '0;
       wb_q  <= '0;
       uop_q <= '0;
-    end else if (abort_i || start_i) begin
+    end else if (abort_i) begin
       x1_q <= '0;
       x2_q <= '0;
       x3_q <= '0;
       wb_q <= '0;
     end else begin
-      x1_q <= x1_d;
-      x2_q <= x1_q;
-      x3_q <= x2_q;
-      wb_q <= x3_q;
+      x1_q <= flush_table(x1_d, table_abort_i);
+      x2_q <= flush_table(x1_q, table_abort_i);
+      x3_q <= flush_table(x2_q, table_abort_i);
+      wb_q <= flush_table(x3_q, table_abort_i);
       if (issue_i) begin
         uop_q <= uop_i;
       end
@@ -203,15 +244,39 @@ module sco_solver_exec
   word_t hw_value;
   word_t opa;
   word_t opb;
+  word_t [MACC_COUNT-1:0] macc_q;
+  word_t code_x;
 
-  assign konst = UCODE_CONST[uop_q.konst];
-  assign hw_value = (uop_q.hw == HW_GAIN) ? gain_i[x1_q.slot] : hw_i[uop_q.hw];
+  assign konst  = UCODE_CONST[uop_q.konst];
+
+  // x of the even code of the pair, code minus half scale
+  assign code_x = word_t'({x1_q.pair, 1'b0}) - word_t'(NUM_PAIRS);
+
+  always_comb begin
+    case (uop_q.hw)
+      HW_GAIN:    hw_value = gain_i[x1_q.slot];
+      HW_X_EVEN:  hw_value = code_x;
+      HW_X_ODD:   hw_value = code_x + 1'b1;
+      HW_EXC_MIN: hw_value = exc_min_i;
+      HW_ENS_MIN: hw_value = ens_min_i;
+      default:    hw_value = hw_i[uop_q.hw];
+    endcase
+  end
+
+  function automatic word_t field_of(word_t value, field_e field);
+    case (field)
+      FIELD_LOW:  return word_t'(value[31:0]);
+      FIELD_HIGH: return word_t'(value[63:32]);
+      FIELD_LOWS: return word_t'($signed(value[31:0]));
+      default:    return value;
+    endcase
+  endfunction
 
   always_comb begin
     case (uop_q.asrc)
       ASRC_CONST: opa = konst;
       ASRC_ACC:   opa = acc_q;
-      default:    opa = uop_q.a_double ? (read_a <<< 1) : read_a;
+      default:    opa = uop_q.a_double ? (read_a <<< 1) : field_of(read_a, uop_q.afield);
     endcase
     case (uop_q.bsrc)
       BSRC_CONST: opb = konst;
@@ -219,12 +284,24 @@ module sco_solver_exec
       BSRC_ACC:   opb = acc_q;
       BSRC_DIV:   opb = div_quotient;
       BSRC_SQRT:  opb = sqrt_root;
-      default:    opb = read_b;
+      BSRC_MACC:  opb = macc_q[uop_q.sel[$clog2(MACC_COUNT)-1:0]];
+      default:    opb = field_of(read_b, uop_q.bfield);
     endcase
   end
 
   // shift amount
   shift_t shift;
+
+  // shift bases of the table program
+  shift_t job_shift;
+
+  always_comb begin
+    case (uop_q.kbase)
+      KBASE_NEG_SMOOTH: job_shift = shift_t'(smooth_i);
+      KBASE_NEG_WEIGHT: job_shift = shift_t'(weight_shift_i);
+      default:          job_shift = '0;
+    endcase
+  end
 
   always_comb begin
     shift = shift_t'(uop_q.kimm);
@@ -236,7 +313,7 @@ module sco_solver_exec
       KBASE_NEG_LOGM: shift = shift - shift_t'(LOG_CHANNELS);
       KBASE_B:        shift = shift + shift_t'($signed(opb[K_W-2:0]));
       KBASE_NEG_B:    shift = shift - shift_t'($signed(opb[K_W-2:0]));
-      default:        ;
+      default:        shift = shift - job_shift;
     endcase
   end
 
@@ -247,7 +324,7 @@ module sco_solver_exec
 
   always_comb begin
     round = '0;
-    if (uop_q.op == OP_SHR && shift < 0) begin
+    if ((uop_q.op == OP_SHR || uop_q.op == OP_SMOOTH) && shift < 0) begin
       round = sum_t'(1) <<< (-shift - 1);
     end
   end
@@ -257,7 +334,7 @@ module sco_solver_exec
       OP_ADD:  sum = sum_t'(opa) + sum_t'(opb);
       OP_SHR:  sum = sum_t'(opa) + round;
       OP_SHF:  sum = sum_t'(opa);
-      default: sum = sum_t'(opa) - sum_t'(opb);
+      default: sum = sum_t'(opa) - sum_t'(opb) + round;
     endcase
   end
 
@@ -287,15 +364,26 @@ module sco_solver_exec
   logic sqrt_start;
   logic sqrt_busy;
   logic sqrt_fault;
+  logic div_table_q;
 
-  assign div_start  = x1_q.valid && x1_q.op == OP_DIV;
+  // a table abort stops a divide of the table program only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_table_q <= 1'b0;
+    end else if (div_start) begin
+      div_table_q <= x1_q.table_op;
+    end
+  end
+
+  assign div_start  = x1_q.valid && (x1_q.op == OP_DIV || x1_q.op == OP_DIVS);
   assign sqrt_start = x1_q.valid && x1_q.op == OP_SQRT;
 
   sco_solver_div u_div (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .abort_i   (abort_i),
+      .abort_i   (abort_i || (table_abort_i && div_table_q)),
       .start_i   (div_start),
+      .saturate_i(x1_q.op == OP_DIVS),
       .dividend_i(opa),
       .divisor_i (opb),
       .width_i   (uop_q.width),
@@ -317,13 +405,14 @@ module sco_solver_exec
   );
 
   // x1 to x2
-  sum_t   sum_q;
-  sum_t   sum_abs_q;
-  word_t  opa_q;
-  word_t  opb_q;
+  sum_t sum_q;
+  sum_t sum_abs_q;
+  word_t opa_q;
+  word_t opb_q;
   shift_t shift_q;
-  logic   x1_fault_q;
-  logic   and_nonzero_q;
+  logic x1_fault_q;
+  logic and_nonzero_q;
+  logic [UNIT_WIDTH_W-1:0] width_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -334,6 +423,7 @@ module sco_solver_exec
       shift_q       <= '0;
       x1_fault_q    <= 1'b0;
       and_nonzero_q <= 1'b0;
+      width_q       <= '0;
     end else begin
       x1_fault_q <= !abort_i && (div_fault || sqrt_fault || acc_overflow);
       if (x1_q.valid) begin
@@ -343,6 +433,7 @@ module sco_solver_exec
         opb_q         <= opb;
         shift_q       <= shift;
         and_nonzero_q <= (opa & opb) != '0;
+        width_q       <= uop_q.width;
       end
     end
   end
@@ -375,6 +466,17 @@ module sco_solver_exec
     shift_overflow = shifted != wide_t'($signed(shifted[WORD_W-1:0]));
   end
 
+  // signed saturation to width_q bits
+  function automatic word_t saturate(wide_t value, logic [UNIT_WIDTH_W-1:0] width);
+    wide_t high;
+    wide_t low;
+    high = (wide_t'(1) <<< (width - 1)) - 1;
+    low  = -(wide_t'(1) <<< (width - 1));
+    if (value > high) return word_t'(high);
+    if (value < low) return word_t'(low);
+    return word_t'(value);
+  endfunction
+
   word_t result;
   logic  x2_fault;
   logic  condition;
@@ -394,9 +496,17 @@ module sco_solver_exec
       OP_MAX:  result = sum_q[SUM_W-1] ? opb_q : opa_q;
       OP_MIN:  result = sum_q[SUM_W-1] ? opa_q : opb_q;
       OP_SHF, OP_SHR: begin
-        result   = word_t'(shifted);
-        x2_fault = shift_overflow;
+        if (x2_q.op == OP_SHR && width_q != '0) begin
+          result = saturate(shifted, width_q);
+        end else begin
+          result   = word_t'(shifted);
+          x2_fault = shift_overflow;
+        end
       end
+      OP_SMOOTH: result = x2_q.pred_ok ? opb_q + word_t'(shifted) : opa_q;
+      OP_PACK:   result = word_t'({opa_q[WORD_W-33:0], opb_q[31:0]});
+      OP_CSEL:   result = (x2_q.pred_ok && !opb_q[WORD_W-1]) ? opa_q : '0;
+      OP_HRD:    result = opa_q + (x2_q.pred_ok ? word_t'(hist_rsp_i.rdata) : '0);
       OP_BITLEN: begin
         result   = bitlen(opa_q);
         x2_fault = opa_q[WORD_W-1];
@@ -461,7 +571,7 @@ module sco_solver_exec
   sco_solver_mul u_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (x2_q.valid && x2_q.op == OP_MUL),
+      .valid_i  (x2_q.valid && (x2_q.op == OP_MUL || x2_q.op == OP_MACC)),
       .a_i      (opa_q),
       .b_i      (opb_q),
       .product_o(product),
@@ -470,6 +580,55 @@ module sco_solver_exec
 
   assign write_data = (wb_q.op == OP_MUL) ? product : wb_result_q;
 
+  // accumulators of the table program, added after the product stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      macc_q <= '0;
+    end else if (wb_q.valid && wb_q.op == OP_MCLR) begin
+      macc_q <= '0;
+    end else if (wb_q.valid && wb_q.op == OP_MACC) begin
+      macc_q[wb_q.sel[$clog2(MACC_COUNT)-1:0]] <= macc_q[wb_q.sel[$clog2(MACC_COUNT)-1:0]] +
+          product;
+    end
+  end
+
+  function automatic logic is_macc(stage_t stage);
+    return stage.valid && (stage.op == OP_MACC || stage.op == OP_MCLR);
+  endfunction
+
+  assign macc_busy_o = is_macc(x1_q) || is_macc(x2_q) || is_macc(x3_q) || is_macc(wb_q);
+
+  // histogram writes leave from x2, after the reads issued before them
+  hist_req_t hist_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_write_q <= '0;
+    end else begin
+      hist_write_q.valid <= x1_q.valid && x1_q.op == OP_HWR && !table_abort_i;
+      hist_write_q.write <= 1'b1;
+      hist_write_q.ram   <= ram_of(x1_q.sel);
+      hist_write_q.pair  <= x1_q.pair;
+      hist_write_q.wdata <= opa[HIST_WORD_W-1:0];
+    end
+  end
+
+  assign hist_write_o = hist_write_q;
+  assign hist_write_x1_o = x1_q.valid && x1_q.op == OP_HWR;
+  assign hist_write_x1_ram_o = ram_of(x1_q.sel);
+  assign hist_write_x1_pair_o = x1_q.pair;
+
+  // spare writes, both entries of a pair with their parity
+  delta_t delta_even;
+  delta_t delta_odd;
+
+  assign delta_even = delta_t'(opa[DELTA_W-1:0]);
+  assign delta_odd = delta_t'(opb[DELTA_W-1:0]);
+  assign tbl_push_o = x1_q.valid && x1_q.op == OP_TWR && !table_abort_i;
+  assign tbl_push_pair_o = x1_q.pair;
+  assign tbl_push_data_o[0] = '{parity: entry_parity(delta_even), delta: delta_even};
+  assign tbl_push_data_o[1] = '{parity: entry_parity(delta_odd), delta: delta_odd};
+  assign tbl_write_x1_o = x1_q.valid && x1_q.op == OP_TWR;
   // status to the sequencer
   assign held_o = held_q;
   assign cf_o = cf_q;
@@ -492,10 +651,16 @@ module sco_solver_exec
   assign out_slot_o = x2_q.slot;
   assign out_value_o = resid_t'(opa_q);
 
-  assign end_o = wb_q.valid && wb_q.op == OP_END;
-  assign fault_o = x1_fault_q || x2_fault_q || mul_fault;
+  // faults of table instructions are kept apart from the window program
+  assign end_o = wb_q.valid && wb_q.op == OP_END && !wb_q.table_op;
+  assign fault_o = (x1_fault_q && !x2_q.table_op) || (x2_fault_q && !x3_q.table_op)
+      || (mul_fault && !wb_q.table_op);
+  assign table_fault_o = (x1_fault_q && x2_q.table_op) || (x2_fault_q && x3_q.table_op)
+      || (mul_fault && wb_q.table_op);
 
   `SCO_ASSERT(exec_snap_response, x2_q.valid && x2_q.op == OP_SNAP |-> snap_rsp_i.valid)
+  `SCO_ASSERT(exec_hist_response,
+              x2_q.valid && x2_q.op == OP_HRD && x2_q.pred_ok |-> hist_rsp_i.valid)
   `SCO_ASSERT(exec_one_cmp_kind, x2_q.valid && x2_q.op == OP_OUT |-> $onehot(x2_q.kinds))
   `SCO_ASSERT_KNOWN(exec_write_known, wb_q.write)
 

@@ -15,7 +15,12 @@ package sco_solver_pkg;
   localparam int unsigned UNIT_WIDTH_W = 7;
   localparam int unsigned SHIFT_W = 8;
   localparam int unsigned CONST_W = 5;
-  localparam int unsigned PC_W = 9;
+  localparam int unsigned PC_W = 10;
+  localparam int unsigned SEL_W = 4;
+  localparam int unsigned MACC_COUNT = 8;
+
+  // histogram RAM select of the table program, lane RAMs first
+  localparam int unsigned SEL_ENSEMBLE = 8;
 
   // stages after issue whose results cannot be forwarded yet
   localparam int unsigned HAZARD_STAGES = 2;
@@ -44,7 +49,17 @@ package sco_solver_pkg;
     OP_OUT    = 5'd16,
     OP_SNAP   = 5'd17,
     OP_LOOP   = 5'd18,
-    OP_END    = 5'd19
+    OP_END    = 5'd19,
+    OP_PACK   = 5'd20,
+    OP_SMOOTH = 5'd21,
+    OP_CSEL   = 5'd22,
+    OP_DIVS   = 5'd23,
+    OP_MACC   = 5'd24,
+    OP_MCLR   = 5'd25,
+    OP_HRD    = 5'd26,
+    OP_HWR    = 5'd27,
+    OP_TWR    = 5'd28,
+    OP_VSTART = 5'd29
   } op_e;
 
   typedef enum logic [1:0] {
@@ -59,16 +74,34 @@ package sco_solver_pkg;
     BSRC_HW    = 3'd2,
     BSRC_ACC   = 3'd3,
     BSRC_DIV   = 3'd4,
-    BSRC_SQRT  = 3'd5
+    BSRC_SQRT  = 3'd5,
+    BSRC_MACC  = 3'd6
   } bsrc_e;
+
+  // operand field of a scratch read
+  typedef enum logic [1:0] {
+    FIELD_WORD = 2'd0,
+    FIELD_LOW  = 2'd1,
+    FIELD_HIGH = 2'd2,
+    FIELD_LOWS = 2'd3
+  } field_e;
+
+  typedef enum logic [1:0] {
+    LMODE_SLOTS = 2'd0,
+    LMODE_UP    = 2'd1,
+    LMODE_DOWN  = 2'd2
+  } lmode_e;
 
   // slot sets of an instruction predicate
   typedef enum logic [2:0] {
     PRED_ALL = 3'd0,
-    PRED_I   = 3'd1,
-    PRED_P1  = 3'd2,
-    PRED_P2  = 3'd3,
-    PRED_P3  = 3'd4
+    PRED_I = 3'd1,
+    PRED_P1 = 3'd2,
+    PRED_P2 = 3'd3,
+    PRED_P3 = 3'd4,
+    PRED_LANE = 3'd5,
+    PRED_NOT_FIRST = 3'd6,
+    PRED_NOT_LAST = 3'd7
   } pred_e;
 
   typedef enum logic [2:0] {
@@ -82,15 +115,17 @@ package sco_solver_pkg;
   } guard_e;
 
   // added to the immediate shift amount
-  typedef enum logic [2:0] {
-    KBASE_ZERO     = 3'd0,
-    KBASE_LG       = 3'd1,
-    KBASE_NEG_LG   = 3'd2,
-    KBASE_NEG_N    = 3'd3,
-    KBASE_NEG_2N   = 3'd4,
-    KBASE_NEG_LOGM = 3'd5,
-    KBASE_B        = 3'd6,
-    KBASE_NEG_B    = 3'd7
+  typedef enum logic [3:0] {
+    KBASE_ZERO       = 4'd0,
+    KBASE_LG         = 4'd1,
+    KBASE_NEG_LG     = 4'd2,
+    KBASE_NEG_N      = 4'd3,
+    KBASE_NEG_2N     = 4'd4,
+    KBASE_NEG_LOGM   = 4'd5,
+    KBASE_B          = 4'd6,
+    KBASE_NEG_B      = 4'd7,
+    KBASE_NEG_SMOOTH = 4'd8,
+    KBASE_NEG_WEIGHT = 4'd9
   } kbase_e;
 
   typedef enum logic [1:0] {
@@ -110,7 +145,11 @@ package sco_solver_pkg;
     HW_PLAUS_GN  = 4'd7,
     HW_PLAUS_SK  = 4'd8,
     HW_NOISE_CAP = 4'd9,
-    HW_GAIN      = 4'd10
+    HW_GAIN      = 4'd10,
+    HW_X_EVEN    = 4'd11,
+    HW_X_ODD     = 4'd12,
+    HW_EXC_MIN   = 4'd13,
+    HW_ENS_MIN   = 4'd14
   } hw_e;
 
   localparam int unsigned HW_SOURCES = 16;
@@ -128,6 +167,11 @@ package sco_solver_pkg;
     operand_t                  b;
     asrc_e                     asrc;
     bsrc_e                     bsrc;
+    field_e                    afield;
+    field_e                    bfield;
+    logic [SEL_W-1:0]          sel;
+    lmode_e                    lmode;
+    logic                      yield_point;
     logic [CONST_W-1:0]        konst;
     hw_e                       hw;
     pred_e                     pred;

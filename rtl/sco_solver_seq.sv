@@ -9,6 +9,18 @@ module sco_solver_seq
     input  logic                            rst_ni,
     input  logic                            start_i,
     input  logic                            abort_i,
+    input  logic                            table_start_i,
+    input  logic                            table_abort_i,
+    input  logic                            chunk_room_i,
+    input  logic                            spare_lock_i,
+    input  logic                            tbl_ready_i,
+    input  logic                            tbl_full_i,
+    input  logic                            tbl_write_x1_i,
+    input  logic                            hist_write_x1_i,
+    input  hist_ram_t                       hist_write_x1_ram_i,
+    input  pair_t                           hist_write_x1_pair_i,
+    input  logic                            hist_write_x2_i,
+    input  logic                            macc_busy_i,
     input  logic       [  NUM_CHANNELS-1:0] included_i,
     input  logic       [  NUM_CHANNELS-1:0] set_p1_i,
     input  logic       [  NUM_CHANNELS-1:0] set_p2_i,
@@ -23,8 +35,13 @@ module sco_solver_seq
     input  logic                            sqrt_busy_i,
     input  logic                            snap_gnt_i,
     output stats_req_t                      snap_req_o,
+    output hist_req_t                       hist_read_o,
+    output logic                            verify_start_o,
     output logic                            issue_o,
     output logic                            enable_o,
+    output logic                            pred_ok_o,
+    output logic                            table_o,
+    output pair_t                           pair_o,
     output ucode_t                          uop_o,
     output addr_t                           addr_d_o,
     output addr_t                           addr_a_o,
@@ -32,19 +49,39 @@ module sco_solver_seq
     output chan_t                           slot_o,
     output logic                            read_a_o,
     output logic                            read_b_o,
-    output logic                            running_o
+    output logic                            running_o,
+    output logic                            table_running_o,
+    output logic                            chunk_o
 );
 
   localparam int unsigned LOOP_LAST = NUM_CHANNELS - 1;
+  localparam int unsigned PAIR_LAST = NUM_PAIRS - 1;
+  localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_CYCLES + 1);
 
+  if (TABLE_SEGMENT_CYCLES > CHUNK_CYCLES) begin : g_segment
+    $error("table program yield points are further apart than a chunk");
+  end
+
+  // window context
   logic running_q;
   pc_t pc_q;
   pc_t loop_pc_q;
   chan_t count_q;
 
+  // table context, held while the window program runs
+  logic table_q;
+  logic chunk_q;
+  logic [CHUNK_COUNT_W-1:0] chunk_cycles_q;
+  pc_t table_pc_q;
+  pc_t table_loop_pc_q;
+  pair_t pair_q;
+  lmode_e lmode_q;
+
+  logic in_table;
   ucode_t uop;
 
-  assign uop = ucode_fetch(pc_q);
+  assign in_table = !running_q && table_q && chunk_q;
+  assign uop = ucode_fetch(in_table ? table_pc_q : pc_q);
 
   // slot of an operand
   function automatic chan_t slot_of(chan_t count, chan_t rotate, logic [SLOT_W-1:0] off, logic rot);
@@ -69,11 +106,14 @@ module sco_solver_seq
 
   always_comb begin
     case (uop.pred)
-      PRED_I:  in_set = included_i[slot];
-      PRED_P1: in_set = set_p1_i[slot];
-      PRED_P2: in_set = set_p2_i[slot];
-      PRED_P3: in_set = set_p3_i[slot];
-      default: in_set = 1'b1;
+      PRED_I:         in_set = included_i[slot];
+      PRED_P1:        in_set = set_p1_i[slot];
+      PRED_P2:        in_set = set_p2_i[slot];
+      PRED_P3:        in_set = set_p3_i[slot];
+      PRED_LANE:      in_set = uop.sel < SEL_W'(LANES_PER_CHANNEL);
+      PRED_NOT_FIRST: in_set = pair_q != '0;
+      PRED_NOT_LAST:  in_set = pair_q != pair_t'(PAIR_LAST);
+      default:        in_set = 1'b1;
     endcase
   end
 
@@ -89,7 +129,12 @@ module sco_solver_seq
     endcase
   end
 
-  assign enable_o = in_set && guard;
+  // these take the predicate as an operand and always execute
+  logic pred_operand;
+
+  assign pred_operand = uop.op inside {OP_SMOOTH, OP_CSEL, OP_HRD};
+  assign enable_o = (in_set || pred_operand) && guard;
+  assign pred_ok_o = in_set;
 
   // operands in scratch
   addr_t addr_a;
@@ -100,9 +145,11 @@ module sco_solver_seq
   assign addr_a = address_of(count_q, rotate_i, uop.a, uop.rot);
   assign addr_b = address_of(count_q, rotate_i, uop.b, uop.rot);
   assign read_a = (uop.asrc == ASRC_RAM) && (uop.op inside {OP_ADD, OP_SUB, OP_SUBMAX, OP_MAX,
-      OP_MIN, OP_SHF, OP_SHR, OP_BITLEN, OP_MUL, OP_ACCSET, OP_ACCADD, OP_CMP, OP_DIV, OP_OUT});
+      OP_MIN, OP_SHF, OP_SHR, OP_BITLEN, OP_MUL, OP_ACCSET, OP_ACCADD, OP_CMP, OP_DIV, OP_OUT,
+      OP_PACK, OP_SMOOTH, OP_CSEL, OP_DIVS, OP_MACC, OP_HWR, OP_TWR, OP_HRD});
   assign read_b = (uop.bsrc == BSRC_RAM) && (uop.op inside {OP_ADD, OP_SUB, OP_SUBMAX, OP_MAX,
-      OP_MIN, OP_MOV, OP_MUL, OP_CMP, OP_DIV, OP_SQRT}
+      OP_MIN, OP_MOV, OP_MUL, OP_CMP, OP_DIV, OP_SQRT, OP_PACK, OP_SMOOTH, OP_CSEL, OP_DIVS,
+      OP_MACC, OP_TWR}
       || (uop.op inside {OP_SHF, OP_SHR} && uop.kbase inside {KBASE_B, KBASE_NEG_B}));
 
   // interlocks
@@ -110,6 +157,8 @@ module sco_solver_seq
   logic guard_hazard;
   logic unit_hazard;
   logic snap_wait;
+  logic port_hazard;
+  logic yield_wait;
   logic stall;
 
   always_comb begin
@@ -134,12 +183,34 @@ module sco_solver_seq
     endcase
   end
 
-  assign unit_hazard = enable_o && (((uop.op == OP_DIV || uop.bsrc == BSRC_DIV) && div_busy_i)
-      || ((uop.op == OP_SQRT || uop.bsrc == BSRC_SQRT) && sqrt_busy_i));
+  assign unit_hazard = enable_o && (((uop.op inside {OP_DIV, OP_DIVS} || uop.bsrc == BSRC_DIV)
+      && div_busy_i) || ((uop.op == OP_SQRT || uop.bsrc == BSRC_SQRT) && sqrt_busy_i)
+      || (uop.bsrc == BSRC_MACC && macc_busy_i));
   assign snap_wait = enable_o && (uop.op == OP_SNAP) && !snap_gnt_i;
-  assign stall = raw_hazard || guard_hazard || unit_hazard || snap_wait;
 
-  assign issue_o = running_q && !abort_i && !stall;
+  // the histogram port takes a write from x2, and a read must follow every earlier write
+  always_comb begin
+    port_hazard = 1'b0;
+    case (uop.op)
+      OP_HRD: begin
+        port_hazard = hist_write_x2_i || (hist_write_x1_i
+            && hist_write_x1_ram_i == hist_read_o.ram && hist_write_x1_pair_i == pair_q);
+      end
+      OP_TWR: port_hazard = tbl_write_x1_i || tbl_full_i || spare_lock_i;
+      OP_VSTART: port_hazard = tbl_write_x1_i || tbl_full_i || spare_lock_i || !tbl_ready_i;
+      default: ;
+    endcase
+  end
+
+  // a yield point that would let the chunk run past its length ends the chunk
+  logic chunk_spent;
+
+  assign chunk_spent = int'(chunk_cycles_q) + TABLE_SEGMENT_CYCLES > CHUNK_CYCLES;
+  assign yield_wait = in_table && uop.yield_point && chunk_spent && !chunk_room_i;
+  assign stall = raw_hazard || guard_hazard || unit_hazard || snap_wait
+      || (in_table && port_hazard) || yield_wait;
+
+  assign issue_o = in_table ? !table_abort_i && !stall : running_q && !abort_i && !stall;
 
   // snapshot reads
   always_comb begin
@@ -149,6 +220,74 @@ module sco_solver_seq
     snap_req_o.snap = uop.snap;
     snap_req_o.slot = slot;
     snap_req_o.stat = uop.stat;
+  end
+
+  // histogram reads of the table program
+  always_comb begin
+    hist_read_o = '0;
+    hist_read_o.valid = in_table && issue_o && uop.op == OP_HRD && in_set;
+    hist_read_o.ram = (uop.sel == SEL_W'(SEL_ENSEMBLE)) ? hist_ram_t'(LANES_PER_CHANNEL)
+        : hist_ram_t'(uop.sel);
+    hist_read_o.pair = pair_q;
+  end
+
+  assign verify_start_o = in_table && issue_o && uop.op == OP_VSTART;
+
+  // table context and chunks
+  logic table_issue;
+
+  assign table_issue = in_table && issue_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_q         <= 1'b0;
+      chunk_q         <= 1'b0;
+      chunk_cycles_q  <= '0;
+      table_pc_q      <= '0;
+      table_loop_pc_q <= '0;
+      pair_q          <= '0;
+      lmode_q         <= LMODE_UP;
+    end else if (table_abort_i) begin
+      table_q <= 1'b0;
+      chunk_q <= 1'b0;
+    end else if (table_start_i) begin
+      table_q        <= 1'b1;
+      chunk_q        <= 1'b0;
+      chunk_cycles_q <= '0;
+      table_pc_q     <= pc_t'(TABLE_PC);
+      pair_q         <= '0;
+    end else begin
+      if (!chunk_q) begin
+        if (table_q && !running_q && chunk_room_i) begin
+          chunk_q        <= 1'b1;
+          chunk_cycles_q <= '0;
+        end
+      end else if (in_table && uop.yield_point && chunk_spent) begin
+        chunk_q        <= chunk_room_i;
+        chunk_cycles_q <= '0;
+      end else if (chunk_cycles_q != CHUNK_COUNT_W'(CHUNK_CYCLES)) begin
+        chunk_cycles_q <= chunk_cycles_q + 1'b1;
+      end
+      if (table_issue) begin
+        if (uop.op == OP_END) begin
+          table_q <= 1'b0;
+          chunk_q <= 1'b0;
+        end else if (uop.op == OP_LOOP) begin
+          table_loop_pc_q <= table_pc_q + 1'b1;
+          lmode_q         <= uop.lmode;
+          pair_q          <= (uop.lmode == LMODE_DOWN) ? pair_t'(PAIR_LAST) : '0;
+          table_pc_q      <= table_pc_q + 1'b1;
+        end else if (uop.loop_end && lmode_q == LMODE_UP && pair_q != pair_t'(PAIR_LAST)) begin
+          pair_q     <= pair_q + 1'b1;
+          table_pc_q <= table_loop_pc_q;
+        end else if (uop.loop_end && lmode_q == LMODE_DOWN && pair_q != '0) begin
+          pair_q     <= pair_q - 1'b1;
+          table_pc_q <= table_loop_pc_q;
+        end else begin
+          table_pc_q <= table_pc_q + 1'b1;
+        end
+      end
+    end
   end
 
   // program counter and slot loop
@@ -166,7 +305,7 @@ module sco_solver_seq
       running_q <= 1'b1;
       pc_q      <= '0;
       count_q   <= '0;
-    end else if (issue_o) begin
+    end else if (issue_o && !in_table) begin
       if (uop.op == OP_END) begin
         running_q <= 1'b0;
         pc_q      <= '0;
@@ -194,6 +333,10 @@ module sco_solver_seq
   assign read_a_o = read_a;
   assign read_b_o = read_b;
   assign running_o = running_q;
+  assign table_running_o = table_q;
+  assign chunk_o = chunk_q;
+  assign table_o = in_table;
+  assign pair_o = pair_q;
 
   `SCO_ASSERT(seq_pc_in_rom, running_q |-> pc_q < pc_t'(UCODE_LEN))
   // an abort may withdraw a request that waits
@@ -201,5 +344,9 @@ module sco_solver_seq
               snap_req_o.valid && !snap_gnt_i && !abort_i |=> abort_i || snap_req_o.valid && $stable
               (snap_req_o))
   `SCO_ASSERT_KNOWN(seq_issue_known, issue_o)
+  `SCO_ASSERT(seq_table_pc_in_rom,
+              table_q |-> table_pc_q >= pc_t'(TABLE_PC) && table_pc_q < pc_t'(UCODE_LEN))
+  `SCO_ASSERT(seq_chunk_length,
+              chunk_q && !spare_lock_i |-> chunk_cycles_q <= CHUNK_COUNT_W'(CHUNK_CYCLES))
 
 endmodule

@@ -4,14 +4,23 @@ package sco_solver_ucode_pkg;
   import sco_pkg::*;
   import sco_solver_pkg::*;
 
-  localparam int unsigned UCODE_LEN = 369;
-  localparam int unsigned UCODE_W = 105;
+  localparam int unsigned UCODE_LEN = 504;
+  localparam int unsigned UCODE_W = 117;
 
   // issue cycles from start to done without snapshot stalls
   localparam int unsigned WORST_CYCLES =
       (NUM_CHANNELS == 4) ? 1284 :
       (NUM_CHANNELS == 8) ? 1848 :
       2991;
+
+  // table program: first word, issue cycles from start to done with the spare free,
+  // and the longest run between two yield points
+  localparam int unsigned TABLE_PC = 369;
+  localparam int unsigned TABLE_WORST_CYCLES =
+      (CODE_WIDTH == 10) ? 59511 :
+      (CODE_WIDTH == 12) ? 237687 :
+      950391;
+  localparam int unsigned TABLE_SEGMENT_CYCLES = 103;
 
   localparam word_t UCODE_CONST[32] = '{
       72'sd0,
@@ -26,10 +35,10 @@ package sco_solver_ucode_pkg;
       72'sd1048576,
       72'sd2097152,
       72'sd1152921504606846976,
-      72'sd0,
-      72'sd0,
-      72'sd0,
-      72'sd0,
+      72'sd65536,
+      72'sd131072,
+      -72'sd128,
+      72'sd16,
       72'sd0,
       72'sd0,
       72'sd0,
@@ -49,379 +58,516 @@ package sco_solver_ucode_pkg;
   };
 
   localparam ucode_t UCODE_ROM[UCODE_LEN] = '{
-      105'h120000000000000000000000000,  //   0 loop
-      105'h118000000000000000000000000,  //   1 snap f_SUM[s] full.sum
-      105'h118040000000000000000000001,  //   2 snap f_SQUARE[s] full.square
-      105'h118080000000000000000000002,  //   3 snap f_DIFF[s] full.diff
-      105'h1180c0000000000000000000003,  //   4 snap f_LAG1[s] full.lag1
-      105'h118100000000000000000000004,  //   5 snap f_LAG2[s] full.lag2
-      105'h118140000000000000000000007,  //   6 snap f_FLAGS[s] full.flags
-      105'h118180000000000000000000010,  //   7 snap a_SUM[s] half.sum
-      105'h1181c0000000000000000000011,  //   8 snap a_SQUARE[s] half.square
-      105'h118200000000000000100000012,  //   9 snap a_DIFF[s] half.diff next
-      105'h120000000000000000000000000,  //  10 loop
-      105'h07824200000000000017f200000,  //  11 shr F_m[s] f_SUM[s] k -2 neg_lg next
-      105'h0b0000000000100000000000000,  //  12 accset 0
-      105'h120000000000000000000000000,  //  13 loop
-      105'h0c0002090000000020100000000,  //  14 accadd F_m[s] if I next
-      105'h0906c0000000060000000000000,  //  15 mov F_mi acc
-      105'h0e00001b00000400000000003c0,  //  16 div F_mi count_i w 30
-      105'h120000000000000000000000000,  //  17 loop
-      105'h0a8282090824000000000000000,  //  18 mul F_t1[s] F_m[s] F_m[s]
-      105'h0282c2090fa4000000100000000,  //  19 sub F_t2[s] F_m[s] F_m[s-1] next
-      105'h120000000000000000000000000,  //  20 loop
-      105'h038302010828000000000000000,  //  21 submax F_v[s] f_SQUARE[s] F_t1[s]
-      105'h0a82c20b082c000000100000000,  //  22 mul F_t2[s] F_t2[s] F_t2[s] next
-      105'h120000000000000000000000000,  //  23 loop
-      105'h03834202082c000000100000000,  //  24 submax F_e[s] f_DIFF[s] F_t2[s] next
-      105'h0906c0000000080000000000000,  //  25 mov F_mi div
-      105'h120000000000000000000000000,  //  26 loop
-      105'h02838209006c000020100000000,  //  27 sub F_o[s] F_m[s] F_mi if I next
-      105'h120000000000000000000000000,  //  28 loop
-      105'h0a83c2090fa4000000000000000,  //  29 mul F_c1[s] F_m[s] F_m[s-1]
-      105'h0a8402090f24000000000000000,  //  30 mul F_c2[s] F_m[s] F_m[s-2]
-      105'h0184420c0f30000000100000000,  //  31 add F_f2[s] F_v[s] F_v[s-2] next
-      105'h120000000000000000000000000,  //  32 loop
-      105'h0283c203083c000000000000000,  //  33 sub F_c1[s] f_LAG1[s] F_c1[s]
-      105'h028402040840000000100000000,  //  34 sub F_c2[s] f_LAG2[s] F_c2[s] next
-      105'h120000000000000000000000000,  //  35 loop
-      105'h028442110840000000100000000,  //  36 sub F_f2[s] F_f2[s] F_c2[s] next
-      105'h120000000000000000000000000,  //  37 loop
-      105'h028442110840000000100000000,  //  38 sub F_f2[s] F_f2[s] F_c2[s] next
-      105'h120000000000000000000000000,  //  39 loop
-      105'h048442110000020000100000000,  //  40 max F_f2[s] F_f2[s] 0 next
-      105'h0906c4000000040400000000000,  //  41 mov nexcl excluded
-      105'h0d00001b1000021000000010000,  //  42 cmp nexcl 1 gt skew
-      105'h0b0000000000100000600000000,  //  43 accset 0 unless skew
-      105'h120000000000000000000000000,  //  44 loop
-      105'h0c00020c0000000020700000000,  //  45 accadd F_v[s] if I unless skew next
-      105'h0906c8000000060000600000000,  //  46 mov r0 acc unless skew
-      105'h0e00001b20000400006000006c0,  //  47 div r0 count_i w 54 unless skew
-      105'h0b0000000000100000600000000,  //  48 accset 0 unless skew
-      105'h120000000000000000000000000,  //  49 loop
-      105'h0c00020f0000000040700000000,  //  50 accadd F_c1[s] if P1 unless skew next
-      105'h0906cc000000060000600000000,  //  51 mov r1 acc unless skew
-      105'h0906c8000000080000600000000,  //  52 mov r0 div unless skew
-      105'h0e00001b3000040100600000700,  //  53 div r1 count_p1 w 56 unless skew
-      105'h0b0000000000100000600000000,  //  54 accset 0 unless skew
-      105'h120000000000000000000000000,  //  55 loop
-      105'h0c0002100000000060700000000,  //  56 accadd F_c2[s] if P2 unless skew next
-      105'h0906d0000000060000600000000,  //  57 mov r2 acc unless skew
-      105'h0906cc000000080000600000000,  //  58 mov r1 div unless skew
-      105'h0e00001b4000040200600000700,  //  59 div r2 count_p2 w 56 unless skew
-      105'h0806d41b2000000000600000000,  //  60 bitlen noise_e r0 unless skew
-      105'h0206d41b5000022000600000000,  //  61 sub noise_e noise_e 31 unless skew
-      105'h0406d41b5000020000600000000,  //  62 max noise_e noise_e 0 unless skew
-      105'h0906d0000000080000600000000,  //  63 mov r2 div unless skew
-      105'h0606d81b206d400000600700000,  //  64 shf r0s r0 noise_e k 0 neg_b unless skew
-      105'h0606dc1b306d400000600700000,  //  65 shf r1s r1 noise_e k 0 neg_b unless skew
-      105'h0606e01b406d400000600700000,  //  66 shf r2s r2 noise_e k 0 neg_b unless skew
-      105'h0906e4000000020000600000000,  //  67 mov rho1 0 unless skew
-      105'h0906e8000000020000600000000,  //  68 mov rho2 0 unless skew
-      105'h0606dc1b700000000060f000000,  //  69 shf r1s r1s k 30 unless skew
-      105'h0606e01b800000000060f000000,  //  70 shf r2s r2s k 30 unless skew
-      105'h0d00001b6000020000600002000,  //  71 cmp r0s 0 gt cf unless skew
-      105'h0e00001b706d800000c00000900,  //  72 div r1s r0s w 72 unless cf_skew
-      105'h0906e4000000080000c00000000,  //  73 mov rho1 div unless cf_skew
-      105'h0e00001b806d800000c00000900,  //  74 div r2s r0s w 72 unless cf_skew
-      105'h0406e41b9000023000600000000,  //  75 max rho1 rho1 -1073741824 unless skew
-      105'h0506e41b9000024000600000000,  //  76 min rho1 rho1 1073741824 unless skew
-      105'h0a06ec1b906e400000600000000,  //  77 mul sq rho1 rho1 unless skew
-      105'h0906e8000000080000c00000000,  //  78 mov rho2 div unless cf_skew
-      105'h0406e81ba000023000600000000,  //  79 max rho2 rho2 -1073741824 unless skew
-      105'h0506e81ba000024000600000000,  //  80 min rho2 rho2 1073741824 unless skew
-      105'h0706ec1bb000000000671000000,  //  81 shr sq sq k -30 unless skew
-      105'h0206f000006e904000600000000,  //  82 sub ar_a 1073741824 rho2 unless skew
-      105'h0106f41ba000024000600000000,  //  83 add ar_b rho2 1073741824 unless skew
-      105'h0206f800006ed04000600000000,  //  84 sub ar_c 1073741824 sq unless skew
-      105'h0206f41bd06ec00000600000000,  //  85 sub ar_b ar_b sq unless skew
-      105'h0206f41bd06ec00000600000000,  //  86 sub ar_b ar_b sq unless skew
-      105'h0906fc000000020000600000000,  //  87 mov ar_r 0 unless skew
-      105'h0d00001bd000020000600002000,  //  88 cmp ar_b 0 gt cf unless skew
-      105'h0d00001be000020000600003000,  //  89 cmp ar_c 0 gt cf unless skew
-      105'h0a07001bc06f400000c00000000,  //  90 mul ar_ab ar_a ar_b unless cf_skew
-      105'h0e00001c006f800000c00000800,  //  91 div ar_ab ar_c w 64 unless cf_skew
-      105'h0906fc000000080000c00000000,  //  92 mov ar_r div unless cf_skew
-      105'h0506fc1bf000024000600000000,  //  93 min ar_r ar_r 1073741824 unless skew
-      105'h0a07041b606fc00000600000000,  //  94 mul lambda r0s ar_r unless skew
-      105'h0707041c106d400000671600000,  //  95 shr lambda lambda noise_e k -30 b unless skew
-      105'h060708000000101000618400000,  //  96 shf lam_q 1 k 48 neg_2n unless skew
-      105'h0e00001c20000250006000003c0,  //  97 div lam_q 12 w 30 unless skew
-      105'h09070c000000040900600000000,  //  98 mov lam_cap noise_cap unless skew
-      105'h06070c1c3000000000614400000,  //  99 shf lam_cap lam_cap k 40 neg_2n unless skew
-      105'h0507041c1070c00000600000000,  // 100 min lambda lambda lam_cap unless skew
-      105'h090708000000080000600000000,  // 101 mov lam_q div unless skew
-      105'h0407041c1070800000600000000,  // 102 max lambda lambda lam_q unless skew
-      105'h0607101c1000000000600800000,  // 103 shf lambda2 lambda k 1 unless skew
-      105'h090714000000040600000000000,  // 104 mov plaus_o plaus_off
-      105'h090718000000040700000000000,  // 105 mov plaus_g plaus_gn
-      105'h09071c000000040800000000000,  // 106 mov plaus_s plaus_sk
-      105'h090720000000040500000000000,  // 107 mov half half_k
-      105'h0607141c500000000000a300000,  // 108 shf plaus_o plaus_o k 20 neg_n
-      105'h0607181c6000000000002000000,  // 109 shf plaus_g plaus_g k 4
-      105'h0607241c7000000000002800000,  // 110 shf plaus_d plaus_s k 5
-      105'h06071c1c7000000000002000000,  // 111 shf plaus_s plaus_s k 4
-      105'h0607201c8000000000015200000,  // 112 shf half half k 42 neg_lg
-      105'h120000000000000000000000000,  // 113 loop
-      105'h0d0002050000021020000084000,  // 114 cmp f_FLAGS[s] 1 andnz offset if I
-      105'h0d0002050000026020000098000,  // 115 cmp f_FLAGS[s] 2 andnz gain/skew if I
-      105'h0d00020e0071400020000024000,  // 116 cmp F_o[s] plaus_o gt abs offset if I
-      105'h0a82820c0000040500100000000,  // 117 mul F_half_o[s] F_v[s] half_k next
-      105'h120000000000000000000000000,  // 118 loop
-      105'h0682820a0000000000100a00000,  // 119 shf F_half_o[s] F_half_o[s] k 1 neg_lg next
-      105'h0d00001b1000020000000002000,  // 120 cmp nexcl 0 gt cf
-      105'h0b0000000000100000400000000,  // 121 accset 0 unless gain
-      105'h120000000000000000000000000,  // 122 loop
-      105'h0c00020c0000000020500000000,  // 123 accadd F_v[s] if I unless gain next
-      105'h090728000000060000400000000,  // 124 mov Fu_t acc unless gain
-      105'h0d00001ca000020000000048000,  // 125 cmp Fu_t 0 le gain
-      105'h08072c1ca000000000400000000,  // 126 bitlen Fu_e Fu_t unless gain
-      105'h02072c1cb000027000400000000,  // 127 sub Fu_e Fu_e 32 unless gain
-      105'h04072c1cb000020000400000000,  // 128 max Fu_e Fu_e 0 unless gain
-      105'h0607301ca072c00000400700000,  // 129 shf Fu_ts Fu_t Fu_e k 0 neg_b unless gain
-      105'h120000000000000000000000000,  // 130 loop
-      105'h0680c20c0072c00020500700000,  // 131 shf Fu_x[s] F_v[s] Fu_e k 0 neg_b if I unless gain next
-      105'h0e0000000073108000400000740,  // 132 div 72057594037927936 Fu_ts w 58 unless gain
-      105'h120000000000000000000000000,  // 133 loop
-      105'h0284020d0071000040700000000,  // 134 sub F_ep[s] F_e[s] lambda2 if P1 unless skew next
-      105'h120000000000000000000000000,  // 135 loop
-      105'h0d0002100000020040100050000,  // 136 cmp F_ep[s] 0 le skew if P1 next
-      105'h0b0000000000100000600000000,  // 137 accset 0 unless skew
-      105'h120000000000000000000000000,  // 138 loop
-      105'h0c0002100000000040700000000,  // 139 accadd F_ep[s] if P1 unless skew next
-      105'h090734000000060000600000000,  // 140 mov Fe_t acc unless skew
-      105'h0d00001cd000020000000050000,  // 141 cmp Fe_t 0 le skew
-      105'h0807381cd000000000600000000,  // 142 bitlen Fe_e Fe_t unless skew
-      105'h0207381ce000027000600000000,  // 143 sub Fe_e Fe_e 32 unless skew
-      105'h0407381ce000020000600000000,  // 144 max Fe_e Fe_e 0 unless skew
-      105'h06073c1cd073800000600700000,  // 145 shf Fe_ts Fe_t Fe_e k 0 neg_b unless skew
-      105'h120000000000000000000000000,  // 146 loop
-      105'h068102100073800040700700000,  // 147 shf Fe_x[s] F_ep[s] Fe_e k 0 neg_b if P1 unless skew next
-      105'h090740000000080000400000000,  // 148 mov Fu_q div unless gain
-      105'h0e0000000073d08000600000740,  // 149 div 72057594037927936 Fe_ts w 58 unless skew
-      105'h0a07401d0000040000400000000,  // 150 mul Fu_q Fu_q count_i unless gain
-      105'h120000000000000000000000000,  // 151 loop
-      105'h0a80c01d080c000020500000000,  // 152 mul Fu_x[s] Fu_q Fu_x[s] if I unless gain next
-      105'h120000000000000000000000000,  // 153 loop
-      105'h0782c203000000002056e000000,  // 154 shr F_u[s] Fu_x[s] k -36 if I unless gain next
-      105'h090744000000080000600000000,  // 155 mov Fe_q div unless skew
-      105'h0a07441d1000040100600000000,  // 156 mul Fe_q Fe_q count_p1 unless skew
-      105'h120000000000000000000000000,  // 157 loop
-      105'h0a81001d1810000040700000000,  // 158 mul Fe_x[s] Fe_q Fe_x[s] if P1 unless skew next
-      105'h120000000000000000000000000,  // 159 loop
-      105'h0783c204000000004076e000000,  // 160 shr F_eps[s] Fe_x[s] k -36 if P1 unless skew next
-      105'h120000000000000000000000000,  // 161 loop
-      105'h0284820b0000029020400000000,  // 162 sub F_du[s] F_u[s] 1048576 if I unless gain
-      105'h0d00020b0000020020000048000,  // 163 cmp F_u[s] 0 le gain if I
-      105'h0684c20f000000004070a000000,  // 164 shf F_e20[s] F_eps[s] k 20 if P1 unless skew next
-      105'h120000000000000000000000000,  // 165 loop
-      105'h0d0002120071800020100028000,  // 166 cmp F_du[s] plaus_g gt abs gain if I next
-      105'h090748000000020000000000000,  // 167 mov link_d 0
-      105'h0d0000000000141300800010000,  // 168 cmp 1 count_p3 gt skew unless cf
-      105'h120000000000000000000000000,  // 169 loop
-      105'h028502110071000000d00000000,  // 170 sub F_e2[s] F_f2[s] lambda2 unless cf_skew next
-      105'h120000000000000000000000000,  // 171 loop
-      105'h0d0002140000020080d00050000,  // 172 cmp F_e2[s] 0 le skew if P3 unless cf_skew next
-      105'h0d0002140000020001c00050000,  // 173 cmp F_e2[s] 0 le skew unless cf_skew rotated
-      105'h0b0000000000100000c00000000,  // 174 accset 0 unless cf_skew
-      105'h120000000000000000000000000,  // 175 loop
-      105'h0c0002140000000080d00000000,  // 176 accadd F_e2[s] if P3 unless cf_skew next
-      105'h09074c000000060000c00000000,  // 177 mov d_t acc unless cf_skew
-      105'h0807501d3000000000c00000000,  // 178 bitlen d_e d_t unless cf_skew
-      105'h0207501d4000027000c00000000,  // 179 sub d_e d_e 32 unless cf_skew
-      105'h0407501d4000020000c00000000,  // 180 max d_e d_e 0 unless cf_skew
-      105'h0607541d3075000000c00700000,  // 181 shf d_ts d_t d_e k 0 neg_b unless cf_skew
-      105'h0e0000000075508000c00000740,  // 182 div 72057594037927936 d_ts w 58 unless cf_skew
-      105'h06075a140075000001c00700000,  // 183 shf d_x F_e2[s] d_e k 0 neg_b unless cf_skew rotated
-      105'h09075c000000080000c00000000,  // 184 mov d_q div unless cf_skew
-      105'h0a07581d7075800000c00000000,  // 185 mul d_x d_q d_x unless cf_skew
-      105'h0a07581d6000040300c00000000,  // 186 mul d_x d_x count_p3 unless cf_skew
-      105'h0707581d6000000000c6e000000,  // 187 shr d_x d_x k -36 unless cf_skew
-      105'h0607581d6000000000c0a000000,  // 188 shf d_x d_x k 20 unless cf_skew
-      105'h0f0000000075800000c00000600,  // 189 sqrt d_x w 48 unless cf_skew
-      105'h0907480000000a0000c00000000,  // 190 mov link_d sqrt unless cf_skew
-      105'h0607481d2000000000c00800000,  // 191 shf link_d link_d k 1 unless cf_skew
-      105'h0207481d200002a000c00000000,  // 192 sub link_d link_d 2097152 unless cf_skew
-      105'h0e0000000000121000000000040,  // 193 div 1 1 w 2
-      105'h120000000000000000000000000,  // 194 loop
-      105'h0f000000000008003e4000007c0,  // 195 sqrt div w 62 if I unless gain
-      105'h0e000000082c10b0204000007c0,  // 196 div 1152921504606846976 F_u[s] w 62 if I unless gain
-      105'h09fd000000000a003e400000000,  // 197 mov F_g[s-1] sqrt if I unless gain
-      105'h0f000000084c000040600000600,  // 198 sqrt F_e20[s] w 48 if P1 unless skew
-      105'h0984400000000a0040700000000,  // 199 mov F_l[s] sqrt if P1 unless skew next
-      105'h0f000000000008003e4000007c0,  // 200 sqrt div w 62 if I unless gain
-      105'h09fd000000000a003e400000000,  // 201 mov F_g[s-1] sqrt if I unless gain
-      105'h120000000000000000000000000,  // 202 loop
-      105'h028502140000029020400000000,  // 203 sub F_g[s] F_g[s] 1048576 if I unless gain
-      105'h028442110000029040700000000,  // 204 sub F_l[s] F_l[s] 1048576 if P1 unless skew next
-      105'h120000000000000000000000000,  // 205 loop
-      105'h0a8502140000040a20500000000,  // 206 mul F_g[s] F_g[s] gain if I unless gain next
-      105'h0b0000000000100000600000000,  // 207 accset 0 unless skew
-      105'h120000000000000000000000000,  // 208 loop
-      105'h0c0002110000000040700000000,  // 209 accadd F_l[s] if P1 unless skew next
-      105'h090760000000060000600000000,  // 210 mov mu acc unless skew
-      105'h0107601d8074800000600000000,  // 211 add mu mu link_d unless skew
-      105'h0607601d8000000000600500000,  // 212 shf mu mu k 0 neg_logm unless skew
-      105'h0607641d8000000000600800000,  // 213 shf mu2 mu k 1 unless skew
-      105'h120000000000000000000000000,  // 214 loop
-      105'h028442110076000040700000000,  // 215 sub F_l[s] F_l[s] mu if P1 unless skew next
-      105'h0207481d2076400000600000000,  // 216 sub link_d link_d mu2 unless skew
-      105'h0d00001d2072400000000030000,  // 217 cmp link_d plaus_d gt abs skew
-      105'h120000000000000000000000000,  // 218 loop
-      105'h0d0002110071c00040100030000,  // 219 cmp F_l[s] plaus_s gt abs skew if P1 next
-      105'h0b0000000000100000600000000,  // 220 accset 0 unless skew
-      105'h120000000000000000000000000,  // 221 loop
-      105'h098140000000060021600000000,  // 222 mov F_tau[s] acc if I unless skew rotated
-      105'h0c0002310000000043700000000,  // 223 accadd F_l[s+1] if P1 unless skew rotated next
-      105'h0b0000000000100000600000000,  // 224 accset 0 unless skew
-      105'h120000000000000000000000000,  // 225 loop
-      105'h0c0002050000000020700000000,  // 226 accadd F_tau[s] if I unless skew next
-      105'h090768000000060000600000000,  // 227 mov tau_mean acc unless skew
-      105'h0e00001da000040000600000500,  // 228 div tau_mean count_i w 40 unless skew
-      105'h090768000000080000600000000,  // 229 mov tau_mean div unless skew
-      105'h120000000000000000000000000,  // 230 loop
-      105'h028142050076800020700000000,  // 231 sub F_tau[s] F_tau[s] tau_mean if I unless skew next
-      105'h120000000000000000000000000,  // 232 loop
-      105'h0782420600000000001ff200000,  // 233 shr A_m[s] a_SUM[s] k -2 neg_lg next
-      105'h0b0000000000100000000000000,  // 234 accset 0
-      105'h120000000000000000000000000,  // 235 loop
-      105'h0c0002090000000020100000000,  // 236 accadd A_m[s] if I next
-      105'h09076c000000060000000000000,  // 237 mov A_mi acc
-      105'h0e00001db0000400000000003c0,  // 238 div A_mi count_i w 30
-      105'h120000000000000000000000000,  // 239 loop
-      105'h0a8302090824000000000000000,  // 240 mul A_t1[s] A_m[s] A_m[s]
-      105'h028342090fa4000000100000000,  // 241 sub A_t2[s] A_m[s] A_m[s-1] next
-      105'h120000000000000000000000000,  // 242 loop
-      105'h0380c2070830000000080000000,  // 243 submax A_v[s] a_SQUARE[s] A_t1[s]
-      105'h0a83420d0834000000100000000,  // 244 mul A_t2[s] A_t2[s] A_t2[s] next
-      105'h120000000000000000000000000,  // 245 loop
-      105'h0382c2080834000000180000000,  // 246 submax A_e[s] a_DIFF[s] A_t2[s] next
-      105'h09076c000000080000000000000,  // 247 mov A_mi div
-      105'h120000000000000000000000000,  // 248 loop
-      105'h028402090076c00020100000000,  // 249 sub A_o[s] A_m[s] A_mi if I next
-      105'h0b0000000000100000400000000,  // 250 accset 0 unless gain
-      105'h120000000000000000000000000,  // 251 loop
-      105'h0c0002030000000020500000000,  // 252 accadd A_v[s] if I unless gain next
-      105'h090770000000060000400000000,  // 253 mov Au_t acc unless gain
-      105'h0d00001dc000020000000048000,  // 254 cmp Au_t 0 le gain
-      105'h0807741dc000000000400000000,  // 255 bitlen Au_e Au_t unless gain
-      105'h0207741dd000027000400000000,  // 256 sub Au_e Au_e 32 unless gain
-      105'h0407741dd000020000400000000,  // 257 max Au_e Au_e 0 unless gain
-      105'h0607781dc077400000400700000,  // 258 shf Au_ts Au_t Au_e k 0 neg_b unless gain
-      105'h120000000000000000000000000,  // 259 loop
-      105'h0684c2030077400020500700000,  // 260 shf Au_x[s] A_v[s] Au_e k 0 neg_b if I unless gain next
-      105'h0e0000000077908000400000740,  // 261 div 72057594037927936 Au_ts w 58 unless gain
-      105'h120000000000000000000000000,  // 262 loop
-      105'h0284820b0071000040700000000,  // 263 sub A_ep[s] A_e[s] lambda2 if P1 unless skew next
-      105'h120000000000000000000000000,  // 264 loop
-      105'h0d0002120000020040100050000,  // 265 cmp A_ep[s] 0 le skew if P1 next
-      105'h0b0000000000100000600000000,  // 266 accset 0 unless skew
-      105'h120000000000000000000000000,  // 267 loop
-      105'h0c0002120000000040700000000,  // 268 accadd A_ep[s] if P1 unless skew next
-      105'h09077c000000060000600000000,  // 269 mov Ae_t acc unless skew
-      105'h0d00001df000020000000050000,  // 270 cmp Ae_t 0 le skew
-      105'h0807801df000000000600000000,  // 271 bitlen Ae_e Ae_t unless skew
-      105'h0207801e0000027000600000000,  // 272 sub Ae_e Ae_e 32 unless skew
-      105'h0407801e0000020000600000000,  // 273 max Ae_e Ae_e 0 unless skew
-      105'h0607841df078000000600700000,  // 274 shf Ae_ts Ae_t Ae_e k 0 neg_b unless skew
-      105'h120000000000000000000000000,  // 275 loop
-      105'h068442120078000040700700000,  // 276 shf Ae_x[s] A_ep[s] Ae_e k 0 neg_b if P1 unless skew next
-      105'h090788000000080000400000000,  // 277 mov Au_q div unless gain
-      105'h0e0000000078508000600000740,  // 278 div 72057594037927936 Ae_ts w 58 unless skew
-      105'h0a07881e2000040000400000000,  // 279 mul Au_q Au_q count_i unless gain
-      105'h120000000000000000000000000,  // 280 loop
-      105'h0a84c01e284c000020500000000,  // 281 mul Au_x[s] Au_q Au_x[s] if I unless gain next
-      105'h120000000000000000000000000,  // 282 loop
-      105'h07810213000000002056e000000,  // 283 shr A_u[s] Au_x[s] k -36 if I unless gain next
-      105'h09078c000000080000600000000,  // 284 mov Ae_q div unless skew
-      105'h0a078c1e3000040100600000000,  // 285 mul Ae_q Ae_q count_p1 unless skew
-      105'h120000000000000000000000000,  // 286 loop
-      105'h0a84401e3844000040700000000,  // 287 mul Ae_x[s] Ae_q Ae_x[s] if P1 unless skew next
-      105'h120000000000000000000000000,  // 288 loop
-      105'h0783c211000000004076e000000,  // 289 shr A_eps[s] Ae_x[s] k -36 if P1 unless skew next
-      105'h120000000000000000000000000,  // 290 loop
-      105'h028182000818000000000000000,  // 291 sub a_SUM[s] f_SUM[s] a_SUM[s]
-      105'h0281c201081c000000000000000,  // 292 sub a_SQUARE[s] f_SQUARE[s] a_SQUARE[s]
-      105'h028202020820000000100000000,  // 293 sub a_DIFF[s] f_DIFF[s] a_DIFF[s] next
-      105'h120000000000000000000000000,  // 294 loop
-      105'h0782420600000000001ff200000,  // 295 shr B_m[s] a_SUM[s] k -2 neg_lg next
-      105'h0b0000000000100000000000000,  // 296 accset 0
-      105'h120000000000000000000000000,  // 297 loop
-      105'h0c0002090000000020100000000,  // 298 accadd B_m[s] if I next
-      105'h090790000000060000000000000,  // 299 mov B_mi acc
-      105'h0e00001e40000400000000003c0,  // 300 div B_mi count_i w 30
-      105'h120000000000000000000000000,  // 301 loop
-      105'h0a8302090824000000000000000,  // 302 mul B_t1[s] B_m[s] B_m[s]
-      105'h028342090fa4000000100000000,  // 303 sub B_t2[s] B_m[s] B_m[s-1] next
-      105'h120000000000000000000000000,  // 304 loop
-      105'h0380c2070830000000080000000,  // 305 submax B_v[s] a_SQUARE[s] B_t1[s]
-      105'h0a83420d0834000000100000000,  // 306 mul B_t2[s] B_t2[s] B_t2[s] next
-      105'h120000000000000000000000000,  // 307 loop
-      105'h0382c2080834000000180000000,  // 308 submax B_e[s] a_DIFF[s] B_t2[s] next
-      105'h090790000000080000000000000,  // 309 mov B_mi div
-      105'h120000000000000000000000000,  // 310 loop
-      105'h0284c2090079000020100000000,  // 311 sub B_o[s] B_m[s] B_mi if I next
-      105'h0b0000000000100000400000000,  // 312 accset 0 unless gain
-      105'h120000000000000000000000000,  // 313 loop
-      105'h0c0002030000000020500000000,  // 314 accadd B_v[s] if I unless gain next
-      105'h090794000000060000400000000,  // 315 mov Bu_t acc unless gain
-      105'h0d00001e5000020000000048000,  // 316 cmp Bu_t 0 le gain
-      105'h0807981e5000000000400000000,  // 317 bitlen Bu_e Bu_t unless gain
-      105'h0207981e6000027000400000000,  // 318 sub Bu_e Bu_e 32 unless gain
-      105'h0407981e6000020000400000000,  // 319 max Bu_e Bu_e 0 unless gain
-      105'h06079c1e5079800000400700000,  // 320 shf Bu_ts Bu_t Bu_e k 0 neg_b unless gain
-      105'h120000000000000000000000000,  // 321 loop
-      105'h068582030079800020500700000,  // 322 shf Bu_x[s] B_v[s] Bu_e k 0 neg_b if I unless gain next
-      105'h0e0000000079d08000400000740,  // 323 div 72057594037927936 Bu_ts w 58 unless gain
-      105'h120000000000000000000000000,  // 324 loop
-      105'h0285420b0071000040700000000,  // 325 sub B_ep[s] B_e[s] lambda2 if P1 unless skew next
-      105'h120000000000000000000000000,  // 326 loop
-      105'h0d0002150000020040100050000,  // 327 cmp B_ep[s] 0 le skew if P1 next
-      105'h0b0000000000100000600000000,  // 328 accset 0 unless skew
-      105'h120000000000000000000000000,  // 329 loop
-      105'h0c0002150000000040700000000,  // 330 accadd B_ep[s] if P1 unless skew next
-      105'h0907a0000000060000600000000,  // 331 mov Be_t acc unless skew
-      105'h0d00001e8000020000000050000,  // 332 cmp Be_t 0 le skew
-      105'h0807a41e8000000000600000000,  // 333 bitlen Be_e Be_t unless skew
-      105'h0207a41e9000027000600000000,  // 334 sub Be_e Be_e 32 unless skew
-      105'h0407a41e9000020000600000000,  // 335 max Be_e Be_e 0 unless skew
-      105'h0607a81e807a400000600700000,  // 336 shf Be_ts Be_t Be_e k 0 neg_b unless skew
-      105'h120000000000000000000000000,  // 337 loop
-      105'h0685c215007a400040700700000,  // 338 shf Be_x[s] B_ep[s] Be_e k 0 neg_b if P1 unless skew next
-      105'h0907ac000000080000400000000,  // 339 mov Bu_q div unless gain
-      105'h0e000000007a908000600000740,  // 340 div 72057594037927936 Be_ts w 58 unless skew
-      105'h0a07ac1eb000040000400000000,  // 341 mul Bu_q Bu_q count_i unless gain
-      105'h120000000000000000000000000,  // 342 loop
-      105'h0a85801eb858000020500000000,  // 343 mul Bu_x[s] Bu_q Bu_x[s] if I unless gain next
-      105'h120000000000000000000000000,  // 344 loop
-      105'h07848216000000002056e000000,  // 345 shr B_u[s] Bu_x[s] k -36 if I unless gain next
-      105'h0907b0000000080000600000000,  // 346 mov Be_q div unless skew
-      105'h0a07b01ec000040100600000000,  // 347 mul Be_q Be_q count_p1 unless skew
-      105'h120000000000000000000000000,  // 348 loop
-      105'h0a85c01ec85c000040700000000,  // 349 mul Be_x[s] Be_q Be_x[s] if P1 unless skew next
-      105'h120000000000000000000000000,  // 350 loop
-      105'h07844217000000004076e000000,  // 351 shr B_eps[s] Be_x[s] k -36 if P1 unless skew next
-      105'h120000000000000000000000000,  // 352 loop
-      105'h02840210084c000020000000000,  // 353 sub A_o[s] A_o[s] B_o[s] if I
-      105'h028102040848000020400000000,  // 354 sub A_u[s] A_u[s] B_u[s] if I unless gain
-      105'h0283c20f0844000040700000000,  // 355 sub A_eps[s] A_eps[s] B_eps[s] if P1 unless skew next
-      105'h120000000000000000000000000,  // 356 loop
-      105'h0a8402100840000020000000000,  // 357 mul A_o[s] A_o[s] A_o[s] if I
-      105'h0a8102040810000020400000000,  // 358 mul A_u[s] A_u[s] A_u[s] if I unless gain
-      105'h0a83c20f083c000040700000000,  // 359 mul A_eps[s] A_eps[s] A_eps[s] if P1 unless skew next
-      105'h120000000000000000000000000,  // 360 loop
-      105'h0d0002100828000020000004000,  // 361 cmp A_o[s] F_half_o[s] gt offset if I
-      105'h0d0002040072000020000008000,  // 362 cmp A_u[s] half gt gain if I
-      105'h0d00020f0072000040100010000,  // 363 cmp A_eps[s] half gt skew if P1 next
-      105'h120000000000000000000000000,  // 364 loop
-      105'h1000020e0000000020200004000,  // 365 out F_o[s] offset if I unless offset
-      105'h100002140000000020400008000,  // 366 out F_g[s] gain if I unless gain
-      105'h100002050000000020700010000,  // 367 out F_tau[s] skew if I unless skew next
-      105'h130000000000000000000000000  // 368 end
+      117'h120000000000000000000000000000,  //   0 loop
+      117'h118000000000000000000000000000,  //   1 snap f_SUM[s] full.sum
+      117'h118040000000000000000000000001,  //   2 snap f_SQUARE[s] full.square
+      117'h118080000000000000000000000002,  //   3 snap f_DIFF[s] full.diff
+      117'h1180c0000000000000000000000003,  //   4 snap f_LAG1[s] full.lag1
+      117'h118100000000000000000000000004,  //   5 snap f_LAG2[s] full.lag2
+      117'h118140000000000000000000000007,  //   6 snap f_FLAGS[s] full.flags
+      117'h118180000000000000000000000010,  //   7 snap a_SUM[s] half.sum
+      117'h1181c0000000000000000000000011,  //   8 snap a_SQUARE[s] half.square
+      117'h118200000000000000000200000012,  //   9 snap a_DIFF[s] half.diff next
+      117'h120000000000000000000000000000,  //  10 loop
+      117'h0782420000000000000002fe200000,  //  11 shr F_m[s] f_SUM[s] k -2 neg_lg next
+      117'h0b0000000000100000000000000000,  //  12 accset 0
+      117'h120000000000000000000000000000,  //  13 loop
+      117'h0c0002090000000000040200000000,  //  14 accadd F_m[s] if I next
+      117'h0906c0000000060000000000000000,  //  15 mov F_mi acc
+      117'h0e00001b00000400000000000003c0,  //  16 div F_mi count_i w 30
+      117'h120000000000000000000000000000,  //  17 loop
+      117'h0a8282090824000000000000000000,  //  18 mul F_t1[s] F_m[s] F_m[s]
+      117'h0282c2090fa4000000000200000000,  //  19 sub F_t2[s] F_m[s] F_m[s-1] next
+      117'h120000000000000000000000000000,  //  20 loop
+      117'h038302010828000000000000000000,  //  21 submax F_v[s] f_SQUARE[s] F_t1[s]
+      117'h0a82c20b082c000000000200000000,  //  22 mul F_t2[s] F_t2[s] F_t2[s] next
+      117'h120000000000000000000000000000,  //  23 loop
+      117'h03834202082c000000000200000000,  //  24 submax F_e[s] f_DIFF[s] F_t2[s] next
+      117'h0906c0000000080000000000000000,  //  25 mov F_mi div
+      117'h120000000000000000000000000000,  //  26 loop
+      117'h02838209006c000000040200000000,  //  27 sub F_o[s] F_m[s] F_mi if I next
+      117'h120000000000000000000000000000,  //  28 loop
+      117'h0a83c2090fa4000000000000000000,  //  29 mul F_c1[s] F_m[s] F_m[s-1]
+      117'h0a8402090f24000000000000000000,  //  30 mul F_c2[s] F_m[s] F_m[s-2]
+      117'h0184420c0f30000000000200000000,  //  31 add F_f2[s] F_v[s] F_v[s-2] next
+      117'h120000000000000000000000000000,  //  32 loop
+      117'h0283c203083c000000000000000000,  //  33 sub F_c1[s] f_LAG1[s] F_c1[s]
+      117'h028402040840000000000200000000,  //  34 sub F_c2[s] f_LAG2[s] F_c2[s] next
+      117'h120000000000000000000000000000,  //  35 loop
+      117'h028442110840000000000200000000,  //  36 sub F_f2[s] F_f2[s] F_c2[s] next
+      117'h120000000000000000000000000000,  //  37 loop
+      117'h028442110840000000000200000000,  //  38 sub F_f2[s] F_f2[s] F_c2[s] next
+      117'h120000000000000000000000000000,  //  39 loop
+      117'h048442110000020000000200000000,  //  40 max F_f2[s] F_f2[s] 0 next
+      117'h0906c4000000040000800000000000,  //  41 mov nexcl excluded
+      117'h0d00001b1000020002000000010000,  //  42 cmp nexcl 1 gt skew
+      117'h0b0000000000100000000c00000000,  //  43 accset 0 unless skew
+      117'h120000000000000000000000000000,  //  44 loop
+      117'h0c00020c0000000000040e00000000,  //  45 accadd F_v[s] if I unless skew next
+      117'h0906c8000000060000000c00000000,  //  46 mov r0 acc unless skew
+      117'h0e00001b2000040000000c000006c0,  //  47 div r0 count_i w 54 unless skew
+      117'h0b0000000000100000000c00000000,  //  48 accset 0 unless skew
+      117'h120000000000000000000000000000,  //  49 loop
+      117'h0c00020f0000000000080e00000000,  //  50 accadd F_c1[s] if P1 unless skew next
+      117'h0906cc000000060000000c00000000,  //  51 mov r1 acc unless skew
+      117'h0906c8000000080000000c00000000,  //  52 mov r0 div unless skew
+      117'h0e00001b3000040000200c00000700,  //  53 div r1 count_p1 w 56 unless skew
+      117'h0b0000000000100000000c00000000,  //  54 accset 0 unless skew
+      117'h120000000000000000000000000000,  //  55 loop
+      117'h0c00021000000000000c0e00000000,  //  56 accadd F_c2[s] if P2 unless skew next
+      117'h0906d0000000060000000c00000000,  //  57 mov r2 acc unless skew
+      117'h0906cc000000080000000c00000000,  //  58 mov r1 div unless skew
+      117'h0e00001b4000040000400c00000700,  //  59 div r2 count_p2 w 56 unless skew
+      117'h0806d41b2000000000000c00000000,  //  60 bitlen noise_e r0 unless skew
+      117'h0206d41b5000020004000c00000000,  //  61 sub noise_e noise_e 31 unless skew
+      117'h0406d41b5000020000000c00000000,  //  62 max noise_e noise_e 0 unless skew
+      117'h0906d0000000080000000c00000000,  //  63 mov r2 div unless skew
+      117'h0606d81b206d400000000c00700000,  //  64 shf r0s r0 noise_e k 0 neg_b unless skew
+      117'h0606dc1b306d400000000c00700000,  //  65 shf r1s r1 noise_e k 0 neg_b unless skew
+      117'h0606e01b406d400000000c00700000,  //  66 shf r2s r2 noise_e k 0 neg_b unless skew
+      117'h0906e4000000020000000c00000000,  //  67 mov rho1 0 unless skew
+      117'h0906e8000000020000000c00000000,  //  68 mov rho2 0 unless skew
+      117'h0606dc1b7000000000000c1e000000,  //  69 shf r1s r1s k 30 unless skew
+      117'h0606e01b8000000000000c1e000000,  //  70 shf r2s r2s k 30 unless skew
+      117'h0d00001b6000020000000c00002000,  //  71 cmp r0s 0 gt cf unless skew
+      117'h0e00001b706d800000001800000900,  //  72 div r1s r0s w 72 unless cf_skew
+      117'h0906e4000000080000001800000000,  //  73 mov rho1 div unless cf_skew
+      117'h0e00001b806d800000001800000900,  //  74 div r2s r0s w 72 unless cf_skew
+      117'h0406e41b9000020006000c00000000,  //  75 max rho1 rho1 -1073741824 unless skew
+      117'h0506e41b9000020008000c00000000,  //  76 min rho1 rho1 1073741824 unless skew
+      117'h0a06ec1b906e400000000c00000000,  //  77 mul sq rho1 rho1 unless skew
+      117'h0906e8000000080000001800000000,  //  78 mov rho2 div unless cf_skew
+      117'h0406e81ba000020006000c00000000,  //  79 max rho2 rho2 -1073741824 unless skew
+      117'h0506e81ba000020008000c00000000,  //  80 min rho2 rho2 1073741824 unless skew
+      117'h0706ec1bb000000000000ce2000000,  //  81 shr sq sq k -30 unless skew
+      117'h0206f000006e900008000c00000000,  //  82 sub ar_a 1073741824 rho2 unless skew
+      117'h0106f41ba000020008000c00000000,  //  83 add ar_b rho2 1073741824 unless skew
+      117'h0206f800006ed00008000c00000000,  //  84 sub ar_c 1073741824 sq unless skew
+      117'h0206f41bd06ec00000000c00000000,  //  85 sub ar_b ar_b sq unless skew
+      117'h0206f41bd06ec00000000c00000000,  //  86 sub ar_b ar_b sq unless skew
+      117'h0906fc000000020000000c00000000,  //  87 mov ar_r 0 unless skew
+      117'h0d00001bd000020000000c00002000,  //  88 cmp ar_b 0 gt cf unless skew
+      117'h0d00001be000020000000c00003000,  //  89 cmp ar_c 0 gt cf unless skew
+      117'h0a07001bc06f400000001800000000,  //  90 mul ar_ab ar_a ar_b unless cf_skew
+      117'h0e00001c006f800000001800000800,  //  91 div ar_ab ar_c w 64 unless cf_skew
+      117'h0906fc000000080000001800000000,  //  92 mov ar_r div unless cf_skew
+      117'h0506fc1bf000020008000c00000000,  //  93 min ar_r ar_r 1073741824 unless skew
+      117'h0a07041b606fc00000000c00000000,  //  94 mul lambda r0s ar_r unless skew
+      117'h0707041c106d400000000ce2600000,  //  95 shr lambda lambda noise_e k -30 b unless skew
+      117'h060708000000100002000c30400000,  //  96 shf lam_q 1 k 48 neg_2n unless skew
+      117'h0e00001c200002000a000c000003c0,  //  97 div lam_q 12 w 30 unless skew
+      117'h09070c000000040001200c00000000,  //  98 mov lam_cap noise_cap unless skew
+      117'h06070c1c3000000000000c28400000,  //  99 shf lam_cap lam_cap k 40 neg_2n unless skew
+      117'h0507041c1070c00000000c00000000,  // 100 min lambda lambda lam_cap unless skew
+      117'h090708000000080000000c00000000,  // 101 mov lam_q div unless skew
+      117'h0407041c1070800000000c00000000,  // 102 max lambda lambda lam_q unless skew
+      117'h0607101c1000000000000c01000000,  // 103 shf lambda2 lambda k 1 unless skew
+      117'h090714000000040000c00000000000,  // 104 mov plaus_o plaus_off
+      117'h090718000000040000e00000000000,  // 105 mov plaus_g plaus_gn
+      117'h09071c000000040001000000000000,  // 106 mov plaus_s plaus_sk
+      117'h090720000000040000a00000000000,  // 107 mov half half_k
+      117'h0607141c5000000000000014300000,  // 108 shf plaus_o plaus_o k 20 neg_n
+      117'h0607181c6000000000000004000000,  // 109 shf plaus_g plaus_g k 4
+      117'h0607241c7000000000000005000000,  // 110 shf plaus_d plaus_s k 5
+      117'h06071c1c7000000000000004000000,  // 111 shf plaus_s plaus_s k 4
+      117'h0607201c800000000000002a200000,  // 112 shf half half k 42 neg_lg
+      117'h120000000000000000000000000000,  // 113 loop
+      117'h0d0002050000020002040000084000,  // 114 cmp f_FLAGS[s] 1 andnz offset if I
+      117'h0d000205000002000c040000098000,  // 115 cmp f_FLAGS[s] 2 andnz gain/skew if I
+      117'h0d00020e0071400000040000024000,  // 116 cmp F_o[s] plaus_o gt abs offset if I
+      117'h0a82820c0000040000a00200000000,  // 117 mul F_half_o[s] F_v[s] half_k next
+      117'h120000000000000000000000000000,  // 118 loop
+      117'h0682820a0000000000000201200000,  // 119 shf F_half_o[s] F_half_o[s] k 1 neg_lg next
+      117'h0d00001b1000020000000000002000,  // 120 cmp nexcl 0 gt cf
+      117'h0b0000000000100000000800000000,  // 121 accset 0 unless gain
+      117'h120000000000000000000000000000,  // 122 loop
+      117'h0c00020c0000000000040a00000000,  // 123 accadd F_v[s] if I unless gain next
+      117'h090728000000060000000800000000,  // 124 mov Fu_t acc unless gain
+      117'h0d00001ca000020000000000048000,  // 125 cmp Fu_t 0 le gain
+      117'h08072c1ca000000000000800000000,  // 126 bitlen Fu_e Fu_t unless gain
+      117'h02072c1cb00002000e000800000000,  // 127 sub Fu_e Fu_e 32 unless gain
+      117'h04072c1cb000020000000800000000,  // 128 max Fu_e Fu_e 0 unless gain
+      117'h0607301ca072c00000000800700000,  // 129 shf Fu_ts Fu_t Fu_e k 0 neg_b unless gain
+      117'h120000000000000000000000000000,  // 130 loop
+      117'h0680c20c0072c00000040a00700000,  // 131 shf Fu_x[s] F_v[s] Fu_e k 0 neg_b if I unless gain next
+      117'h0e0000000073100010000800000740,  // 132 div 72057594037927936 Fu_ts w 58 unless gain
+      117'h120000000000000000000000000000,  // 133 loop
+      117'h0284020d0071000000080e00000000,  // 134 sub F_ep[s] F_e[s] lambda2 if P1 unless skew next
+      117'h120000000000000000000000000000,  // 135 loop
+      117'h0d0002100000020000080200050000,  // 136 cmp F_ep[s] 0 le skew if P1 next
+      117'h0b0000000000100000000c00000000,  // 137 accset 0 unless skew
+      117'h120000000000000000000000000000,  // 138 loop
+      117'h0c0002100000000000080e00000000,  // 139 accadd F_ep[s] if P1 unless skew next
+      117'h090734000000060000000c00000000,  // 140 mov Fe_t acc unless skew
+      117'h0d00001cd000020000000000050000,  // 141 cmp Fe_t 0 le skew
+      117'h0807381cd000000000000c00000000,  // 142 bitlen Fe_e Fe_t unless skew
+      117'h0207381ce00002000e000c00000000,  // 143 sub Fe_e Fe_e 32 unless skew
+      117'h0407381ce000020000000c00000000,  // 144 max Fe_e Fe_e 0 unless skew
+      117'h06073c1cd073800000000c00700000,  // 145 shf Fe_ts Fe_t Fe_e k 0 neg_b unless skew
+      117'h120000000000000000000000000000,  // 146 loop
+      117'h068102100073800000080e00700000,  // 147 shf Fe_x[s] F_ep[s] Fe_e k 0 neg_b if P1 unless skew next
+      117'h090740000000080000000800000000,  // 148 mov Fu_q div unless gain
+      117'h0e0000000073d00010000c00000740,  // 149 div 72057594037927936 Fe_ts w 58 unless skew
+      117'h0a07401d0000040000000800000000,  // 150 mul Fu_q Fu_q count_i unless gain
+      117'h120000000000000000000000000000,  // 151 loop
+      117'h0a80c01d080c000000040a00000000,  // 152 mul Fu_x[s] Fu_q Fu_x[s] if I unless gain next
+      117'h120000000000000000000000000000,  // 153 loop
+      117'h0782c2030000000000040adc000000,  // 154 shr F_u[s] Fu_x[s] k -36 if I unless gain next
+      117'h090744000000080000000c00000000,  // 155 mov Fe_q div unless skew
+      117'h0a07441d1000040000200c00000000,  // 156 mul Fe_q Fe_q count_p1 unless skew
+      117'h120000000000000000000000000000,  // 157 loop
+      117'h0a81001d1810000000080e00000000,  // 158 mul Fe_x[s] Fe_q Fe_x[s] if P1 unless skew next
+      117'h120000000000000000000000000000,  // 159 loop
+      117'h0783c2040000000000080edc000000,  // 160 shr F_eps[s] Fe_x[s] k -36 if P1 unless skew next
+      117'h120000000000000000000000000000,  // 161 loop
+      117'h0284820b0000020012040800000000,  // 162 sub F_du[s] F_u[s] 1048576 if I unless gain
+      117'h0d00020b0000020000040000048000,  // 163 cmp F_u[s] 0 le gain if I
+      117'h0684c20f0000000000080e14000000,  // 164 shf F_e20[s] F_eps[s] k 20 if P1 unless skew next
+      117'h120000000000000000000000000000,  // 165 loop
+      117'h0d0002120071800000040200028000,  // 166 cmp F_du[s] plaus_g gt abs gain if I next
+      117'h090748000000020000000000000000,  // 167 mov link_d 0
+      117'h0d0000000000140002601000010000,  // 168 cmp 1 count_p3 gt skew unless cf
+      117'h120000000000000000000000000000,  // 169 loop
+      117'h028502110071000000001a00000000,  // 170 sub F_e2[s] F_f2[s] lambda2 unless cf_skew next
+      117'h120000000000000000000000000000,  // 171 loop
+      117'h0d0002140000020000101a00050000,  // 172 cmp F_e2[s] 0 le skew if P3 unless cf_skew next
+      117'h0d0002140000020000003800050000,  // 173 cmp F_e2[s] 0 le skew unless cf_skew rotated
+      117'h0b0000000000100000001800000000,  // 174 accset 0 unless cf_skew
+      117'h120000000000000000000000000000,  // 175 loop
+      117'h0c0002140000000000101a00000000,  // 176 accadd F_e2[s] if P3 unless cf_skew next
+      117'h09074c000000060000001800000000,  // 177 mov d_t acc unless cf_skew
+      117'h0807501d3000000000001800000000,  // 178 bitlen d_e d_t unless cf_skew
+      117'h0207501d400002000e001800000000,  // 179 sub d_e d_e 32 unless cf_skew
+      117'h0407501d4000020000001800000000,  // 180 max d_e d_e 0 unless cf_skew
+      117'h0607541d3075000000001800700000,  // 181 shf d_ts d_t d_e k 0 neg_b unless cf_skew
+      117'h0e0000000075500010001800000740,  // 182 div 72057594037927936 d_ts w 58 unless cf_skew
+      117'h06075a140075000000003800700000,  // 183 shf d_x F_e2[s] d_e k 0 neg_b unless cf_skew rotated
+      117'h09075c000000080000001800000000,  // 184 mov d_q div unless cf_skew
+      117'h0a07581d7075800000001800000000,  // 185 mul d_x d_q d_x unless cf_skew
+      117'h0a07581d6000040000601800000000,  // 186 mul d_x d_x count_p3 unless cf_skew
+      117'h0707581d60000000000018dc000000,  // 187 shr d_x d_x k -36 unless cf_skew
+      117'h0607581d6000000000001814000000,  // 188 shf d_x d_x k 20 unless cf_skew
+      117'h0f0000000075800000001800000600,  // 189 sqrt d_x w 48 unless cf_skew
+      117'h0907480000000a0000001800000000,  // 190 mov link_d sqrt unless cf_skew
+      117'h0607481d2000000000001801000000,  // 191 shf link_d link_d k 1 unless cf_skew
+      117'h0207481d2000020014001800000000,  // 192 sub link_d link_d 2097152 unless cf_skew
+      117'h0e0000000000120002000000000040,  // 193 div 1 1 w 2
+      117'h120000000000000000000000000000,  // 194 loop
+      117'h0f000000000008000007c8000007c0,  // 195 sqrt div w 62 if I unless gain
+      117'h0e000000082c1000160408000007c0,  // 196 div 1152921504606846976 F_u[s] w 62 if I unless gain
+      117'h09fd000000000a000007c800000000,  // 197 mov F_g[s-1] sqrt if I unless gain
+      117'h0f000000084c000000080c00000600,  // 198 sqrt F_e20[s] w 48 if P1 unless skew
+      117'h0984400000000a0000080e00000000,  // 199 mov F_l[s] sqrt if P1 unless skew next
+      117'h0f000000000008000007c8000007c0,  // 200 sqrt div w 62 if I unless gain
+      117'h09fd000000000a000007c800000000,  // 201 mov F_g[s-1] sqrt if I unless gain
+      117'h120000000000000000000000000000,  // 202 loop
+      117'h028502140000020012040800000000,  // 203 sub F_g[s] F_g[s] 1048576 if I unless gain
+      117'h028442110000020012080e00000000,  // 204 sub F_l[s] F_l[s] 1048576 if P1 unless skew next
+      117'h120000000000000000000000000000,  // 205 loop
+      117'h0a8502140000040001440a00000000,  // 206 mul F_g[s] F_g[s] gain if I unless gain next
+      117'h0b0000000000100000000c00000000,  // 207 accset 0 unless skew
+      117'h120000000000000000000000000000,  // 208 loop
+      117'h0c0002110000000000080e00000000,  // 209 accadd F_l[s] if P1 unless skew next
+      117'h090760000000060000000c00000000,  // 210 mov mu acc unless skew
+      117'h0107601d8074800000000c00000000,  // 211 add mu mu link_d unless skew
+      117'h0607601d8000000000000c00500000,  // 212 shf mu mu k 0 neg_logm unless skew
+      117'h0607641d8000000000000c01000000,  // 213 shf mu2 mu k 1 unless skew
+      117'h120000000000000000000000000000,  // 214 loop
+      117'h028442110076000000080e00000000,  // 215 sub F_l[s] F_l[s] mu if P1 unless skew next
+      117'h0207481d2076400000000c00000000,  // 216 sub link_d link_d mu2 unless skew
+      117'h0d00001d2072400000000000030000,  // 217 cmp link_d plaus_d gt abs skew
+      117'h120000000000000000000000000000,  // 218 loop
+      117'h0d0002110071c00000080200030000,  // 219 cmp F_l[s] plaus_s gt abs skew if P1 next
+      117'h0b0000000000100000000c00000000,  // 220 accset 0 unless skew
+      117'h120000000000000000000000000000,  // 221 loop
+      117'h098140000000060000042c00000000,  // 222 mov F_tau[s] acc if I unless skew rotated
+      117'h0c0002310000000000086e00000000,  // 223 accadd F_l[s+1] if P1 unless skew rotated next
+      117'h0b0000000000100000000c00000000,  // 224 accset 0 unless skew
+      117'h120000000000000000000000000000,  // 225 loop
+      117'h0c0002050000000000040e00000000,  // 226 accadd F_tau[s] if I unless skew next
+      117'h090768000000060000000c00000000,  // 227 mov tau_mean acc unless skew
+      117'h0e00001da000040000000c00000500,  // 228 div tau_mean count_i w 40 unless skew
+      117'h090768000000080000000c00000000,  // 229 mov tau_mean div unless skew
+      117'h120000000000000000000000000000,  // 230 loop
+      117'h028142050076800000040e00000000,  // 231 sub F_tau[s] F_tau[s] tau_mean if I unless skew next
+      117'h120000000000000000000000000000,  // 232 loop
+      117'h0782420600000000000003fe200000,  // 233 shr A_m[s] a_SUM[s] k -2 neg_lg next
+      117'h0b0000000000100000000000000000,  // 234 accset 0
+      117'h120000000000000000000000000000,  // 235 loop
+      117'h0c0002090000000000040200000000,  // 236 accadd A_m[s] if I next
+      117'h09076c000000060000000000000000,  // 237 mov A_mi acc
+      117'h0e00001db0000400000000000003c0,  // 238 div A_mi count_i w 30
+      117'h120000000000000000000000000000,  // 239 loop
+      117'h0a8302090824000000000000000000,  // 240 mul A_t1[s] A_m[s] A_m[s]
+      117'h028342090fa4000000000200000000,  // 241 sub A_t2[s] A_m[s] A_m[s-1] next
+      117'h120000000000000000000000000000,  // 242 loop
+      117'h0380c2070830000000000100000000,  // 243 submax A_v[s] a_SQUARE[s] A_t1[s]
+      117'h0a83420d0834000000000200000000,  // 244 mul A_t2[s] A_t2[s] A_t2[s] next
+      117'h120000000000000000000000000000,  // 245 loop
+      117'h0382c2080834000000000300000000,  // 246 submax A_e[s] a_DIFF[s] A_t2[s] next
+      117'h09076c000000080000000000000000,  // 247 mov A_mi div
+      117'h120000000000000000000000000000,  // 248 loop
+      117'h028402090076c00000040200000000,  // 249 sub A_o[s] A_m[s] A_mi if I next
+      117'h0b0000000000100000000800000000,  // 250 accset 0 unless gain
+      117'h120000000000000000000000000000,  // 251 loop
+      117'h0c0002030000000000040a00000000,  // 252 accadd A_v[s] if I unless gain next
+      117'h090770000000060000000800000000,  // 253 mov Au_t acc unless gain
+      117'h0d00001dc000020000000000048000,  // 254 cmp Au_t 0 le gain
+      117'h0807741dc000000000000800000000,  // 255 bitlen Au_e Au_t unless gain
+      117'h0207741dd00002000e000800000000,  // 256 sub Au_e Au_e 32 unless gain
+      117'h0407741dd000020000000800000000,  // 257 max Au_e Au_e 0 unless gain
+      117'h0607781dc077400000000800700000,  // 258 shf Au_ts Au_t Au_e k 0 neg_b unless gain
+      117'h120000000000000000000000000000,  // 259 loop
+      117'h0684c2030077400000040a00700000,  // 260 shf Au_x[s] A_v[s] Au_e k 0 neg_b if I unless gain next
+      117'h0e0000000077900010000800000740,  // 261 div 72057594037927936 Au_ts w 58 unless gain
+      117'h120000000000000000000000000000,  // 262 loop
+      117'h0284820b0071000000080e00000000,  // 263 sub A_ep[s] A_e[s] lambda2 if P1 unless skew next
+      117'h120000000000000000000000000000,  // 264 loop
+      117'h0d0002120000020000080200050000,  // 265 cmp A_ep[s] 0 le skew if P1 next
+      117'h0b0000000000100000000c00000000,  // 266 accset 0 unless skew
+      117'h120000000000000000000000000000,  // 267 loop
+      117'h0c0002120000000000080e00000000,  // 268 accadd A_ep[s] if P1 unless skew next
+      117'h09077c000000060000000c00000000,  // 269 mov Ae_t acc unless skew
+      117'h0d00001df000020000000000050000,  // 270 cmp Ae_t 0 le skew
+      117'h0807801df000000000000c00000000,  // 271 bitlen Ae_e Ae_t unless skew
+      117'h0207801e000002000e000c00000000,  // 272 sub Ae_e Ae_e 32 unless skew
+      117'h0407801e0000020000000c00000000,  // 273 max Ae_e Ae_e 0 unless skew
+      117'h0607841df078000000000c00700000,  // 274 shf Ae_ts Ae_t Ae_e k 0 neg_b unless skew
+      117'h120000000000000000000000000000,  // 275 loop
+      117'h068442120078000000080e00700000,  // 276 shf Ae_x[s] A_ep[s] Ae_e k 0 neg_b if P1 unless skew next
+      117'h090788000000080000000800000000,  // 277 mov Au_q div unless gain
+      117'h0e0000000078500010000c00000740,  // 278 div 72057594037927936 Ae_ts w 58 unless skew
+      117'h0a07881e2000040000000800000000,  // 279 mul Au_q Au_q count_i unless gain
+      117'h120000000000000000000000000000,  // 280 loop
+      117'h0a84c01e284c000000040a00000000,  // 281 mul Au_x[s] Au_q Au_x[s] if I unless gain next
+      117'h120000000000000000000000000000,  // 282 loop
+      117'h078102130000000000040adc000000,  // 283 shr A_u[s] Au_x[s] k -36 if I unless gain next
+      117'h09078c000000080000000c00000000,  // 284 mov Ae_q div unless skew
+      117'h0a078c1e3000040000200c00000000,  // 285 mul Ae_q Ae_q count_p1 unless skew
+      117'h120000000000000000000000000000,  // 286 loop
+      117'h0a84401e3844000000080e00000000,  // 287 mul Ae_x[s] Ae_q Ae_x[s] if P1 unless skew next
+      117'h120000000000000000000000000000,  // 288 loop
+      117'h0783c2110000000000080edc000000,  // 289 shr A_eps[s] Ae_x[s] k -36 if P1 unless skew next
+      117'h120000000000000000000000000000,  // 290 loop
+      117'h028182000818000000000000000000,  // 291 sub a_SUM[s] f_SUM[s] a_SUM[s]
+      117'h0281c201081c000000000000000000,  // 292 sub a_SQUARE[s] f_SQUARE[s] a_SQUARE[s]
+      117'h028202020820000000000200000000,  // 293 sub a_DIFF[s] f_DIFF[s] a_DIFF[s] next
+      117'h120000000000000000000000000000,  // 294 loop
+      117'h0782420600000000000003fe200000,  // 295 shr B_m[s] a_SUM[s] k -2 neg_lg next
+      117'h0b0000000000100000000000000000,  // 296 accset 0
+      117'h120000000000000000000000000000,  // 297 loop
+      117'h0c0002090000000000040200000000,  // 298 accadd B_m[s] if I next
+      117'h090790000000060000000000000000,  // 299 mov B_mi acc
+      117'h0e00001e40000400000000000003c0,  // 300 div B_mi count_i w 30
+      117'h120000000000000000000000000000,  // 301 loop
+      117'h0a8302090824000000000000000000,  // 302 mul B_t1[s] B_m[s] B_m[s]
+      117'h028342090fa4000000000200000000,  // 303 sub B_t2[s] B_m[s] B_m[s-1] next
+      117'h120000000000000000000000000000,  // 304 loop
+      117'h0380c2070830000000000100000000,  // 305 submax B_v[s] a_SQUARE[s] B_t1[s]
+      117'h0a83420d0834000000000200000000,  // 306 mul B_t2[s] B_t2[s] B_t2[s] next
+      117'h120000000000000000000000000000,  // 307 loop
+      117'h0382c2080834000000000300000000,  // 308 submax B_e[s] a_DIFF[s] B_t2[s] next
+      117'h090790000000080000000000000000,  // 309 mov B_mi div
+      117'h120000000000000000000000000000,  // 310 loop
+      117'h0284c2090079000000040200000000,  // 311 sub B_o[s] B_m[s] B_mi if I next
+      117'h0b0000000000100000000800000000,  // 312 accset 0 unless gain
+      117'h120000000000000000000000000000,  // 313 loop
+      117'h0c0002030000000000040a00000000,  // 314 accadd B_v[s] if I unless gain next
+      117'h090794000000060000000800000000,  // 315 mov Bu_t acc unless gain
+      117'h0d00001e5000020000000000048000,  // 316 cmp Bu_t 0 le gain
+      117'h0807981e5000000000000800000000,  // 317 bitlen Bu_e Bu_t unless gain
+      117'h0207981e600002000e000800000000,  // 318 sub Bu_e Bu_e 32 unless gain
+      117'h0407981e6000020000000800000000,  // 319 max Bu_e Bu_e 0 unless gain
+      117'h06079c1e5079800000000800700000,  // 320 shf Bu_ts Bu_t Bu_e k 0 neg_b unless gain
+      117'h120000000000000000000000000000,  // 321 loop
+      117'h068582030079800000040a00700000,  // 322 shf Bu_x[s] B_v[s] Bu_e k 0 neg_b if I unless gain next
+      117'h0e0000000079d00010000800000740,  // 323 div 72057594037927936 Bu_ts w 58 unless gain
+      117'h120000000000000000000000000000,  // 324 loop
+      117'h0285420b0071000000080e00000000,  // 325 sub B_ep[s] B_e[s] lambda2 if P1 unless skew next
+      117'h120000000000000000000000000000,  // 326 loop
+      117'h0d0002150000020000080200050000,  // 327 cmp B_ep[s] 0 le skew if P1 next
+      117'h0b0000000000100000000c00000000,  // 328 accset 0 unless skew
+      117'h120000000000000000000000000000,  // 329 loop
+      117'h0c0002150000000000080e00000000,  // 330 accadd B_ep[s] if P1 unless skew next
+      117'h0907a0000000060000000c00000000,  // 331 mov Be_t acc unless skew
+      117'h0d00001e8000020000000000050000,  // 332 cmp Be_t 0 le skew
+      117'h0807a41e8000000000000c00000000,  // 333 bitlen Be_e Be_t unless skew
+      117'h0207a41e900002000e000c00000000,  // 334 sub Be_e Be_e 32 unless skew
+      117'h0407a41e9000020000000c00000000,  // 335 max Be_e Be_e 0 unless skew
+      117'h0607a81e807a400000000c00700000,  // 336 shf Be_ts Be_t Be_e k 0 neg_b unless skew
+      117'h120000000000000000000000000000,  // 337 loop
+      117'h0685c215007a400000080e00700000,  // 338 shf Be_x[s] B_ep[s] Be_e k 0 neg_b if P1 unless skew next
+      117'h0907ac000000080000000800000000,  // 339 mov Bu_q div unless gain
+      117'h0e000000007a900010000c00000740,  // 340 div 72057594037927936 Be_ts w 58 unless skew
+      117'h0a07ac1eb000040000000800000000,  // 341 mul Bu_q Bu_q count_i unless gain
+      117'h120000000000000000000000000000,  // 342 loop
+      117'h0a85801eb858000000040a00000000,  // 343 mul Bu_x[s] Bu_q Bu_x[s] if I unless gain next
+      117'h120000000000000000000000000000,  // 344 loop
+      117'h078482160000000000040adc000000,  // 345 shr B_u[s] Bu_x[s] k -36 if I unless gain next
+      117'h0907b0000000080000000c00000000,  // 346 mov Be_q div unless skew
+      117'h0a07b01ec000040000200c00000000,  // 347 mul Be_q Be_q count_p1 unless skew
+      117'h120000000000000000000000000000,  // 348 loop
+      117'h0a85c01ec85c000000080e00000000,  // 349 mul Be_x[s] Be_q Be_x[s] if P1 unless skew next
+      117'h120000000000000000000000000000,  // 350 loop
+      117'h078442170000000000080edc000000,  // 351 shr B_eps[s] Be_x[s] k -36 if P1 unless skew next
+      117'h120000000000000000000000000000,  // 352 loop
+      117'h02840210084c000000040000000000,  // 353 sub A_o[s] A_o[s] B_o[s] if I
+      117'h028102040848000000040800000000,  // 354 sub A_u[s] A_u[s] B_u[s] if I unless gain
+      117'h0283c20f0844000000080e00000000,  // 355 sub A_eps[s] A_eps[s] B_eps[s] if P1 unless skew next
+      117'h120000000000000000000000000000,  // 356 loop
+      117'h0a8402100840000000040000000000,  // 357 mul A_o[s] A_o[s] A_o[s] if I
+      117'h0a8102040810000000040800000000,  // 358 mul A_u[s] A_u[s] A_u[s] if I unless gain
+      117'h0a83c20f083c000000080e00000000,  // 359 mul A_eps[s] A_eps[s] A_eps[s] if P1 unless skew next
+      117'h120000000000000000000000000000,  // 360 loop
+      117'h0d0002100828000000040000004000,  // 361 cmp A_o[s] F_half_o[s] gt offset if I
+      117'h0d0002040072000000040000008000,  // 362 cmp A_u[s] half gt gain if I
+      117'h0d00020f0072000000080200010000,  // 363 cmp A_eps[s] half gt skew if P1 next
+      117'h120000000000000000000000000000,  // 364 loop
+      117'h1000020e0000000000040400004000,  // 365 out F_o[s] offset if I unless offset
+      117'h100002140000000000040800008000,  // 366 out F_g[s] gain if I unless gain
+      117'h100002050000000000040e00010000,  // 367 out F_tau[s] skew if I unless skew next
+      117'h130000000000000000000000000000,  // 368 end
+      117'h120000000000000080000000000000,  // 369 loop pairs up
+      117'h1a0600000000100040140000000000,  // 370 hrd part0 0 ram0 if LANE yield
+      117'h1a0604000000100200140000000000,  // 371 hrd part1 0 ram1 if LANE
+      117'h1a0600180000000400140000000000,  // 372 hrd part0 part0 ram2 if LANE
+      117'h1a0604181000000600140000000000,  // 373 hrd part1 part1 ram3 if LANE
+      117'h1a0600180000000800140000000000,  // 374 hrd part0 part0 ram4 if LANE
+      117'h1a0604181000000a00140000000000,  // 375 hrd part1 part1 ram5 if LANE
+      117'h1a0600180000000c00140000000000,  // 376 hrd part0 part0 ram6 if LANE
+      117'h1a0604181000000e00140000000000,  // 377 hrd part1 part1 ram7 if LANE
+      117'h010608180060400000000000000000,  // 378 add total part0 part1
+      117'h060608182000000000000008000000,  // 379 shf total total k 8
+      117'h15060c182060c08000180000800000,  // 380 smooth amp total.lo amp k 0 neg_smooth if NOT_FIRST
+      117'h140610182060c08000000000000000,  // 381 pack word0 total.lo amp
+      117'h15060c182060c10000000000800000,  // 382 smooth amp total.hi amp k 0 neg_smooth
+      117'h1b0000184000000000000000000000,  // 383 hwr word0 ram0
+      117'h140614182060c10000000000000000,  // 384 pack word1 total.hi amp
+      117'h1b0000185000000200000200000000,  // 385 hwr word1 ram1 next
+      117'h090618000000040041a00000000000,  // 386 mov exc exc_min yield
+      117'h040618186000020002000000000000,  // 387 max exc exc 1
+      117'h120000000000000100000000000000,  // 388 loop pairs down
+      117'h1a0614000000100240000000000000,  // 389 hrd word1 0 ram1 yield
+      117'h1a0610000000100000000000000000,  // 390 hrd word0 0 ram0
+      117'h1a061c000000101000000000000000,  // 391 hrd ens 0 ens
+      117'h1506241850620080001c0000800000,  // 392 smooth fu1 word1.lo fu0 k 0 neg_smooth if NOT_LAST
+      117'h06062c185000010000000010000000,  // 393 shf num1 word1.hi k 16
+      117'h040634189000020002000000000000,  // 394 max den1 fu1 1
+      117'h02063c189061800000000000000000,  // 395 sub margin1 fu1 exc
+      117'h17000018b063400000000000000240,  // 396 divs num1 den1 w 18
+      117'h150620184062408000000000800000,  // 397 smooth fu0 word0.lo fu1 k 0 neg_smooth
+      117'h020644187000050001c00000000000,  // 398 sub count1 ens.hi ens_min
+      117'h060628184000010000000010000000,  // 399 shf num0 word0.hi k 16
+      117'h05063c18f064400000000000000000,  // 400 min margin1 margin1 count1
+      117'h040630188000020002000000000000,  // 401 max den0 fu0 1
+      117'h020638188061800000000000000000,  // 402 sub margin0 fu0 exc
+      117'h020640187000048001c00000000000,  // 403 sub count0 ens.lo ens_min
+      117'h05063818e064000000000000000000,  // 404 min margin0 margin0 count0
+      117'h09064c000000080000000000000000,  // 405 mov theta1 div
+      117'h17000018a063000000000000000240,  // 406 divs num0 den0 w 18
+      117'h02064c193000020018000000000000,  // 407 sub theta1 theta1 65536
+      117'h05064c19300002001a000000000000,  // 408 min theta1 theta1 131072
+      117'h16064c193063c000001c0000000000,  // 409 csel theta1 theta1 margin1 if NOT_LAST
+      117'h140614185064c10000000000000000,  // 410 pack word1 word1.hi theta1
+      117'h1b0000185000000200000000000000,  // 411 hwr word1 ram1
+      117'h090648000000080000000000000000,  // 412 mov theta0 div
+      117'h020648192000020018000000000000,  // 413 sub theta0 theta0 65536
+      117'h05064819200002001a000000000000,  // 414 min theta0 theta0 131072
+      117'h160648192063800000180000000000,  // 415 csel theta0 theta0 margin0 if NOT_FIRST
+      117'h140610184064810000000000000000,  // 416 pack word0 word0.hi theta0
+      117'h1b0000184000000000000200000000,  // 417 hwr word0 ram0 next
+      117'h090650000000020040000000000000,  // 418 mov edge 0 yield
+      117'h190000000000000000000000000000,  // 419 mclr
+      117'h120000000000000080000000000000,  // 420 loop pairs up
+      117'h1a0610000000100040000000000000,  // 421 hrd word0 0 ram0 yield
+      117'h1a0614000000100200000000000000,  // 422 hrd word1 0 ram1
+      117'h0606541840000180000000ff000000,  // 423 shf half0 word0.los k -1
+      117'h06065c184000010000000000900000,  // 424 shf weight0 word0.hi k 0 neg_weight
+      117'h010664194065400000000000000000,  // 425 add center0 edge half0
+      117'h010650194061006000000000000000,  // 426 add edge edge word0.los
+      117'h0a066c197000040001600000000000,  // 427 mul wx0 weight0 x_even
+      117'h0706641990000000000000f8000200,  // 428 shr center0 center0 k -8 w 16
+      117'h180000197000020002000000000000,  // 429 macc weight0 1 macc0
+      117'h1b0000199000000000000000000000,  // 430 hwr center0 ram0
+      117'h180000197066400600000000000000,  // 431 macc weight0 center0 macc3
+      117'h18000019b000020202000000000000,  // 432 macc wx0 1 macc1
+      117'h18000019b000040401600000000000,  // 433 macc wx0 x_even macc2
+      117'h18000019b066400800000000000000,  // 434 macc wx0 center0 macc4
+      117'h0606581850000180000000ff000000,  // 435 shf half1 word1.los k -1
+      117'h060660185000010000000000900000,  // 436 shf weight1 word1.hi k 0 neg_weight
+      117'h010668194065800000000000000000,  // 437 add center1 edge half1
+      117'h010650194061406000000000000000,  // 438 add edge edge word1.los
+      117'h0a0670198000040001800000000000,  // 439 mul wx1 weight1 x_odd
+      117'h07066819a0000000000000f8000200,  // 440 shr center1 center1 k -8 w 16
+      117'h180000198000020002000000000000,  // 441 macc weight1 1 macc0
+      117'h1b000019a000000200000000000000,  // 442 hwr center1 ram1
+      117'h180000198066800600000000000000,  // 443 macc weight1 center1 macc3
+      117'h18000019c000020202000000000000,  // 444 macc wx1 1 macc1
+      117'h18000019c000040401800000000000,  // 445 macc wx1 x_odd macc2
+      117'h18000019c066800800000200000000,  // 446 macc wx1 center1 macc4 next
+      117'h0906740000000c0040000000000000,  // 447 mov s0 macc0 yield
+      117'h0906780000000c0200000000000000,  // 448 mov s1 macc1
+      117'h09067c0000000c0400000000000000,  // 449 mov s2 macc2
+      117'h0906800000000c0600000000000000,  // 450 mov t0 macc3
+      117'h0906840000000c0800000000000000,  // 451 mov txc macc4
+      117'h06063019d000000000000001000000,  // 452 shf den0 s0 k 1
+      117'h06062819e000000000000001000000,  // 453 shf num0 s1 k 1
+      117'h06062c1a0000000000000001000000,  // 454 shf num1 t0 k 1
+      117'h01062818a067400000000000000000,  // 455 add num0 num0 s0
+      117'h01062c18b067400000000000000000,  // 456 add num1 num1 s0
+      117'h0e000018a063000000000000000600,  // 457 div num0 den0 w 48
+      117'h090688000000080000000000000000,  // 458 mov xm div
+      117'h0e000018b063000000000000000600,  // 459 div num1 den0 w 48
+      117'h0a069c19e068800000000000000000,  // 460 mul tmp s1 xm
+      117'h0a06a01a2068800000000000000000,  // 461 mul tmp2 xm xm
+      117'h0a06941a0068800000000000000000,  // 462 mul sxc t0 xm
+      117'h0a066c19d068800000000000000000,  // 463 mul wx0 s0 xm
+      117'h06069c1a7000000000000001000000,  // 464 shf tmp tmp k 1
+      117'h0a06a019d06a000000000000000000,  // 465 mul tmp2 s0 tmp2
+      117'h02069019f069c00000000000000000,  // 466 sub sxx s2 tmp
+      117'h0206941a1069400000000000000000,  // 467 sub sxc txc sxc
+      117'h0106901a406a000000000000000000,  // 468 add sxx sxx tmp2
+      117'h09068c000000080000000000000000,  // 469 mov cm div
+      117'h0a069c19e068c00000000000000000,  // 470 mul tmp s1 cm
+      117'h0a066c19b068c00000000000000000,  // 471 mul wx0 wx0 cm
+      117'h0406341a4000020002000000000000,  // 472 max den1 sxx 1
+      117'h0206381a4000020002000000000000,  // 473 sub margin0 sxx 1
+      117'h0206941a5069c00000000000000000,  // 474 sub sxc sxc tmp
+      117'h0106941a5066c00000000000000000,  // 475 add sxc sxc wx0
+      117'h06062c1a5000000000000010000000,  // 476 shf num1 sxc k 16
+      117'h17000018b063400000000000000400,  // 477 divs num1 den1 w 32
+      117'h090698000000080000000000000000,  // 478 mov beta div
+      117'h0706981a6000000000000000000400,  // 479 shr beta beta k 0 w 32
+      117'h1606981a6063800000000000000000,  // 480 csel beta beta margin0
+      117'h09064c00000002001c000000000000,  // 481 mov theta1 -128
+      117'h120000000000000080000000000000,  // 482 loop pairs up
+      117'h1a0610000000100040000000000000,  // 483 hrd word0 0 ram0 yield
+      117'h1a0614000000100200000000000000,  // 484 hrd word1 0 ram1
+      117'h0206a41a2000040001600000000000,  // 485 sub offset0 xm x_even
+      117'h0206a81a2000040001800000000000,  // 486 sub offset1 xm x_odd
+      117'h0206ac184068c18000000000000000,  // 487 sub raw0 word0.los cm
+      117'h0a06a41a9069800000000000000000,  // 488 mul offset0 offset0 beta
+      117'h0206b0185068c18000000000000000,  // 489 sub raw1 word1.los cm
+      117'h0a06a81aa069800000000000000000,  // 490 mul offset1 offset1 beta
+      117'h0606ac1ab000000000000010000000,  // 491 shf raw0 raw0 k 16
+      117'h0606b01ac000000000000010000000,  // 492 shf raw1 raw1 k 16
+      117'h0106ac1ab06a400000000000000000,  // 493 add raw0 raw0 offset0
+      117'h0106b01ac06a800000000000000000,  // 494 add raw1 raw1 offset1
+      117'h0706ac1ab0000000000000ec000100,  // 495 shr raw0 raw0 k -20 w 8
+      117'h02064c19300002001e000000000000,  // 496 sub theta1 theta1 16
+      117'h0706b01ac0000000000000ec000100,  // 497 shr raw1 raw1 k -20 w 8
+      117'h0406481ab064c00000000000000000,  // 498 max theta0 raw0 theta1
+      117'h02064c19200002001e000000000000,  // 499 sub theta1 theta0 16
+      117'h04064c1ac064c00000000000000000,  // 500 max theta1 raw1 theta1
+      117'h1c0000192064c00000000200000000,  // 501 twr theta0 theta1 next
+      117'h1d0000000000000040000000000000,  // 502 vstart yield
+      117'h130000000000000000000000000000  // 503 end
   };
 
+  localparam int unsigned UCODE_INDEX_W = $clog2(UCODE_LEN);
+
   function automatic ucode_t ucode_fetch(pc_t pc);
-    return (pc < pc_t'(UCODE_LEN)) ? UCODE_ROM[pc] : '0;
+    return (pc < pc_t'(UCODE_LEN)) ? UCODE_ROM[pc[UCODE_INDEX_W-1:0]] : '0;
   endfunction
 
 endpackage

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Assemble the solver window program into rtl/sco_solver_ucode_pkg.sv.
+"""Assemble the solver window and table programs into rtl/sco_solver_ucode_pkg.sv.
 
-The program is written below with one Python call per micro-instruction. The
-script also walks the program with the issue rules of the sequencer to find
-its worst-case length for each interleave factor.
+The programs are written below with one Python call per micro-instruction. The
+script also walks each program with the issue rules of the sequencer to find
+its worst-case length, by interleave factor for the window program and by
+resolution for the table program.
 """
 
 import argparse
@@ -13,7 +14,12 @@ WORD_W = 72
 ARRAY_LEN = 16
 SCRATCH_DEPTH = 512
 SCALAR_BASE = 432
+TABLE_BASE = 384
 BUILDS_M = (4, 8, 16)
+BUILDS_N = (10, 12, 14)
+CHUNK_CYCLES = 512
+LANE_RAMS_MAX = 8
+SEL_ENSEMBLE = 8
 
 # pipeline rules, in cycles after the issue cycle
 ALU_LATENCY = 2
@@ -31,15 +37,30 @@ def sqrt_steps(width):
 
 
 class Operand:
-    def __init__(self, addr, idx=False, off=0, name=""):
+    def __init__(self, addr, idx=False, off=0, name="", field="WORD"):
         self.addr = addr
         self.idx = idx
         self.off = off % ARRAY_LEN
         self.name = name
+        self.field = field
+
+    # 32-bit halves of a histogram word
+    @property
+    def lo(self):
+        return Operand(self.addr, self.idx, self.off, self.name, "LOW")
+
+    @property
+    def hi(self):
+        return Operand(self.addr, self.idx, self.off, self.name, "HIGH")
+
+    @property
+    def los(self):
+        return Operand(self.addr, self.idx, self.off, self.name, "LOWS")
 
     def text(self):
         if not self.idx:
-            return self.name
+            suffix = {"WORD": "", "LOW": ".lo", "HIGH": ".hi", "LOWS": ".los"}[self.field]
+            return self.name + suffix
         off = self.off - ARRAY_LEN if self.off > ARRAY_LEN // 2 else self.off
         return "%s[s%+d]" % (self.name, off) if off else "%s[s]" % self.name
 
@@ -63,6 +84,10 @@ def HW(name):
     return Source("HW", name)
 
 
+def MACC(index):
+    return Source("MACC", index)
+
+
 class Program:
     def __init__(self):
         self.code = []
@@ -71,7 +96,9 @@ class Program:
         self.free_bases = []
         self.next_base = 0
         self.scalars = {}
+        self.table_scalars = {}
         self.loop_start = None
+        self.table_pc = None
 
     # storage
     def vec(self, name, off=0):
@@ -81,7 +108,7 @@ class Program:
             else:
                 self.arrays[name] = self.next_base
                 self.next_base += ARRAY_LEN
-            assert self.arrays[name] < SCALAR_BASE, "scratch arrays exhausted"
+            assert self.arrays[name] + ARRAY_LEN <= TABLE_BASE, "scratch arrays exhausted"
         return Operand(self.arrays[name], True, off, name)
 
     def release(self, *names):
@@ -94,6 +121,12 @@ class Program:
             assert self.scalars[name] < SCRATCH_DEPTH, "scratch scalars exhausted"
         return Operand(self.scalars[name], name=name)
 
+    def tsca(self, name):
+        if name not in self.table_scalars:
+            self.table_scalars[name] = TABLE_BASE + len(self.table_scalars)
+            assert self.table_scalars[name] < SCALAR_BASE, "table scalars exhausted"
+        return Operand(self.table_scalars[name], name=name)
+
     def const_index(self, value):
         if value not in self.consts:
             self.consts.append(value)
@@ -103,11 +136,13 @@ class Program:
     # instructions
     def op(self, op, d=None, a=None, b=None, pred="ALL", poff=None, rot=False,
            guard="NONE", double=False, k=(0, "ZERO"), cond="GT", absolute=False,
-           kinds=(), to_cf=False, cf_and=False, width=0, snap="FULL", stat="SUM", hw="COUNT_I"):
+           kinds=(), to_cf=False, cf_and=False, width=0, snap="FULL", stat="SUM", hw="COUNT_I",
+           sel=0, lmode="SLOTS", yield_point=False):
         word = dict(op=op, d=d, asrc="RAM", a=None, bsrc="RAM", b=None, konst=0, hw=hw,
                     pred=pred, rot=rot, guard=guard, loop_end=False, double=double,
                     kimm=k[0], kbase=k[1], cond=cond, absolute=absolute, kinds=kinds,
-                    to_cf=to_cf, cf_and=cf_and, width=width, snap=snap, stat=stat)
+                    to_cf=to_cf, cf_and=cf_and, width=width, snap=snap, stat=stat,
+                    sel=sel, lmode=lmode, yield_point=yield_point)
         if isinstance(a, Source):
             word["asrc"] = a.kind
             if a.kind == "CONST":
@@ -121,6 +156,8 @@ class Program:
                 word["konst"] = self.const_index(b.value)
             if b.kind == "HW":
                 word["hw"] = b.value
+            if b.kind == "MACC":
+                word["sel"] = b.value
         else:
             word["b"] = b
         if poff is None:
@@ -133,8 +170,8 @@ class Program:
         self.code.append(word)
         return word
 
-    def loop(self):
-        self.op("LOOP")
+    def loop(self, lmode="SLOTS"):
+        self.op("LOOP", lmode=lmode)
         self.loop_start = len(self.code)
 
     def end_loop(self):
@@ -506,6 +543,170 @@ def build_program():
     prog.op("OUT", a=tau, kinds=("SKEW",), pred="I", guard="SKEW")
     prog.end_loop()
     prog.op("END")
+    return build_table(prog)
+
+
+def build_table(prog):
+    """Table program, appended to the window program, one pair of codes per loop pass."""
+    t = prog.tsca
+    prog.table_pc = len(prog.code)
+
+    # forward smoothing: fY of both codes, a, and {fY << 8, a} into lane RAMs 0 and 1
+    part = (t("part0"), t("part1"))
+    total, amp = t("total"), t("amp")
+    word = (t("word0"), t("word1"))
+    prog.loop("UP")
+    for ram in range(LANE_RAMS_MAX):
+        prog.op("HRD", d=part[ram % 2], a=(K(0) if ram < 2 else part[ram % 2]), sel=ram,
+                pred="LANE", yield_point=(ram == 0))
+    prog.op("ADD", d=total, a=part[0], b=part[1])
+    prog.op("SHF", d=total, a=total, k=(8, "ZERO"))
+    prog.op("SMOOTH", d=amp, a=total.lo, b=amp, pred="NOT_FIRST", k=(0, "NEG_SMOOTH"))
+    prog.op("PACK", d=word[0], a=total.lo, b=amp)
+    prog.op("SMOOTH", d=amp, a=total.hi, b=amp, k=(0, "NEG_SMOOTH"))
+    prog.op("HWR", a=word[0], sel=0)
+    prog.op("PACK", d=word[1], a=total.hi, b=amp)
+    prog.op("HWR", a=word[1], sel=1)
+    prog.end_loop()
+
+    # backward smoothing and the width errors, {fY << 8, theta} back in place
+    exc = t("exc")
+    ens = t("ens")
+    fu = (t("fu0"), t("fu1"))
+    num = (t("num0"), t("num1"))
+    den = (t("den0"), t("den1"))
+    margin = (t("margin0"), t("margin1"))
+    count = (t("count0"), t("count1"))
+    theta = (t("theta0"), t("theta1"))
+    prog.op("MOV", d=exc, b=HW("EXC_MIN"), yield_point=True)
+    prog.op("MAX", d=exc, a=exc, b=K(1))
+    prog.loop("DOWN")
+    prog.op("HRD", d=word[1], a=K(0), sel=1, yield_point=True)
+    prog.op("HRD", d=word[0], a=K(0), sel=0)
+    prog.op("HRD", d=ens, a=K(0), sel=SEL_ENSEMBLE)
+    prog.op("SMOOTH", d=fu[1], a=word[1].lo, b=fu[0], pred="NOT_LAST", k=(0, "NEG_SMOOTH"))
+    prog.op("SHF", d=num[1], a=word[1].hi, k=(16, "ZERO"))
+    prog.op("MAX", d=den[1], a=fu[1], b=K(1))
+    prog.op("SUB", d=margin[1], a=fu[1], b=exc)
+    prog.op("DIVS", a=num[1], b=den[1], width=18)
+    prog.op("SMOOTH", d=fu[0], a=word[0].lo, b=fu[1], k=(0, "NEG_SMOOTH"))
+    prog.op("SUB", d=count[1], a=ens.hi, b=HW("ENS_MIN"))
+    prog.op("SHF", d=num[0], a=word[0].hi, k=(16, "ZERO"))
+    prog.op("MIN", d=margin[1], a=margin[1], b=count[1])
+    prog.op("MAX", d=den[0], a=fu[0], b=K(1))
+    prog.op("SUB", d=margin[0], a=fu[0], b=exc)
+    prog.op("SUB", d=count[0], a=ens.lo, b=HW("ENS_MIN"))
+    prog.op("MIN", d=margin[0], a=margin[0], b=count[0])
+    prog.op("MOV", d=theta[1], b=DIVQ)
+    prog.op("DIVS", a=num[0], b=den[0], width=18)
+    prog.op("SUB", d=theta[1], a=theta[1], b=K(1 << 16))
+    prog.op("MIN", d=theta[1], a=theta[1], b=K(1 << 17))
+    prog.op("CSEL", d=theta[1], a=theta[1], b=margin[1], pred="NOT_LAST")
+    prog.op("PACK", d=word[1], a=word[1].hi, b=theta[1])
+    prog.op("HWR", a=word[1], sel=1)
+    prog.op("MOV", d=theta[0], b=DIVQ)
+    prog.op("SUB", d=theta[0], a=theta[0], b=K(1 << 16))
+    prog.op("MIN", d=theta[0], a=theta[0], b=K(1 << 17))
+    prog.op("CSEL", d=theta[0], a=theta[0], b=margin[0], pred="NOT_FIRST")
+    prog.op("PACK", d=word[0], a=word[0].hi, b=theta[0])
+    prog.op("HWR", a=word[0], sel=0)
+    prog.end_loop()
+
+    # code centers and the weighted sums, the centers back in place
+    edge = t("edge")
+    half = (t("half0"), t("half1"))
+    weight = (t("weight0"), t("weight1"))
+    center = (t("center0"), t("center1"))
+    wx = (t("wx0"), t("wx1"))
+    xs = (HW("X_EVEN"), HW("X_ODD"))
+    prog.op("MOV", d=edge, b=K(0), yield_point=True)
+    prog.op("MCLR")
+    prog.loop("UP")
+    prog.op("HRD", d=word[0], a=K(0), sel=0, yield_point=True)
+    prog.op("HRD", d=word[1], a=K(0), sel=1)
+    for code in (0, 1):
+        prog.op("SHF", d=half[code], a=word[code].los, k=(-1, "ZERO"))
+        prog.op("SHF", d=weight[code], a=word[code].hi, k=(0, "NEG_WEIGHT"))
+        prog.op("ADD", d=center[code], a=edge, b=half[code])
+        prog.op("ADD", d=edge, a=edge, b=word[code].los)
+        prog.op("MUL", d=wx[code], a=weight[code], b=xs[code])
+        prog.op("SHR", d=center[code], a=center[code], k=(-8, "ZERO"), width=16)
+        prog.op("MACC", a=weight[code], b=K(1), sel=0)
+        prog.op("HWR", a=center[code], sel=code)
+        prog.op("MACC", a=weight[code], b=center[code], sel=3)
+        prog.op("MACC", a=wx[code], b=K(1), sel=1)
+        prog.op("MACC", a=wx[code], b=xs[code], sel=2)
+        prog.op("MACC", a=wx[code], b=center[code], sel=4)
+    prog.end_loop()
+
+    # weighted mean and slope
+    s0, s1, s2, t0, txc = t("s0"), t("s1"), t("s2"), t("t0"), t("txc")
+    xm, cm, sxx, sxc, beta = t("xm"), t("cm"), t("sxx"), t("sxc"), t("beta")
+    tmp, tmp2 = t("tmp"), t("tmp2")
+    prog.op("MOV", d=s0, b=MACC(0), yield_point=True)
+    prog.op("MOV", d=s1, b=MACC(1))
+    prog.op("MOV", d=s2, b=MACC(2))
+    prog.op("MOV", d=t0, b=MACC(3))
+    prog.op("MOV", d=txc, b=MACC(4))
+    prog.op("SHF", d=den[0], a=s0, k=(1, "ZERO"))
+    prog.op("SHF", d=num[0], a=s1, k=(1, "ZERO"))
+    prog.op("SHF", d=num[1], a=t0, k=(1, "ZERO"))
+    prog.op("ADD", d=num[0], a=num[0], b=s0)
+    prog.op("ADD", d=num[1], a=num[1], b=s0)
+    prog.op("DIV", a=num[0], b=den[0], width=48)
+    prog.op("MOV", d=xm, b=DIVQ)
+    prog.op("DIV", a=num[1], b=den[0], width=48)
+    prog.op("MUL", d=tmp, a=s1, b=xm)
+    prog.op("MUL", d=tmp2, a=xm, b=xm)
+    prog.op("MUL", d=sxc, a=t0, b=xm)
+    prog.op("MUL", d=wx[0], a=s0, b=xm)
+    prog.op("SHF", d=tmp, a=tmp, k=(1, "ZERO"))
+    prog.op("MUL", d=tmp2, a=s0, b=tmp2)
+    prog.op("SUB", d=sxx, a=s2, b=tmp)
+    prog.op("SUB", d=sxc, a=txc, b=sxc)
+    prog.op("ADD", d=sxx, a=sxx, b=tmp2)
+    prog.op("MOV", d=cm, b=DIVQ)
+    prog.op("MUL", d=tmp, a=s1, b=cm)
+    prog.op("MUL", d=wx[0], a=wx[0], b=cm)
+    prog.op("MAX", d=den[1], a=sxx, b=K(1))
+    prog.op("SUB", d=margin[0], a=sxx, b=K(1))
+    prog.op("SUB", d=sxc, a=sxc, b=tmp)
+    prog.op("ADD", d=sxc, a=sxc, b=wx[0])
+    prog.op("SHF", d=num[1], a=sxc, k=(16, "ZERO"))
+    prog.op("DIVS", a=num[1], b=den[1], width=32)
+    prog.op("MOV", d=beta, b=DIVQ)
+    prog.op("SHR", d=beta, a=beta, k=(0, "ZERO"), width=32)
+    prog.op("CSEL", d=beta, a=beta, b=margin[0])
+    prog.op("MOV", d=theta[1], b=K(-128))
+
+    # deltas with the monotone rule, one pair written to every copy of the spare
+    offset = (t("offset0"), t("offset1"))
+    raw = (t("raw0"), t("raw1"))
+    delta = (theta[0], theta[1])
+    prog.loop("UP")
+    prog.op("HRD", d=word[0], a=K(0), sel=0, yield_point=True)
+    prog.op("HRD", d=word[1], a=K(0), sel=1)
+    prog.op("SUB", d=offset[0], a=xm, b=xs[0])
+    prog.op("SUB", d=offset[1], a=xm, b=xs[1])
+    prog.op("SUB", d=raw[0], a=word[0].los, b=cm)
+    prog.op("MUL", d=offset[0], a=offset[0], b=beta)
+    prog.op("SUB", d=raw[1], a=word[1].los, b=cm)
+    prog.op("MUL", d=offset[1], a=offset[1], b=beta)
+    prog.op("SHF", d=raw[0], a=raw[0], k=(16, "ZERO"))
+    prog.op("SHF", d=raw[1], a=raw[1], k=(16, "ZERO"))
+    prog.op("ADD", d=raw[0], a=raw[0], b=offset[0])
+    prog.op("ADD", d=raw[1], a=raw[1], b=offset[1])
+    prog.op("SHR", d=raw[0], a=raw[0], k=(-20, "ZERO"), width=8)
+    prog.op("SUB", d=delta[1], a=delta[1], b=K(16))
+    prog.op("SHR", d=raw[1], a=raw[1], k=(-20, "ZERO"), width=8)
+    prog.op("MAX", d=delta[0], a=raw[0], b=delta[1])
+    prog.op("SUB", d=delta[1], a=delta[0], b=K(16))
+    prog.op("MAX", d=delta[1], a=raw[1], b=delta[1])
+    prog.op("TWR", a=delta[0], b=delta[1])
+    prog.end_loop()
+
+    prog.op("VSTART", yield_point=True)
+    prog.op("END")
     return prog
 
 
@@ -577,21 +778,99 @@ def worst_cycles(prog, channels):
             pc += 1
 
 
+# worst-case length of the table program at resolution n, every instruction enabled, the spare
+# free and the histogram port answering at once; also the longest run between yield points
+def table_cycles(prog, width):
+    code = prog.code
+    pairs = 1 << (width - 1)
+    reads_a = {"ADD", "SUB", "MAX", "MIN", "SHF", "SHR", "MUL", "DIV", "PACK", "SMOOTH", "CSEL",
+               "DIVS", "MACC", "HWR", "TWR", "HRD"}
+    reads_b = {"ADD", "SUB", "MAX", "MIN", "MOV", "MUL", "DIV", "PACK", "SMOOTH", "CSEL", "DIVS",
+               "MACC", "TWR"}
+    writes = {"ADD", "SUB", "MAX", "MIN", "SHF", "SHR", "MOV", "MUL", "PACK", "SMOOTH", "CSEL",
+              "HRD"}
+    ready = {}
+    div_free = 0
+    macc_free = 0
+    hist_writes = []
+    twr_free = 0
+    cycle = -1
+    start = None
+    last_yield = None
+    segment = 0
+    pc = prog.table_pc
+    pair = 0
+    loop_pc = 0
+    lmode = "UP"
+    while True:
+        word = code[pc]
+        t = cycle + 1
+        op = word["op"]
+        if word["asrc"] == "RAM" and op in reads_a and word["a"] is not None:
+            t = max(t, ready.get(word["a"].addr, 0))
+        shift_b = op in ("SHF", "SHR") and word["kbase"] in ("B", "NEG_B")
+        if word["bsrc"] == "RAM" and (op in reads_b or shift_b) and word["b"] is not None:
+            t = max(t, ready.get(word["b"].addr, 0))
+        if op in ("DIV", "DIVS") or word["bsrc"] == "DIV":
+            t = max(t, div_free)
+        if word["bsrc"] == "MACC":
+            t = max(t, macc_free)
+        if op in ("TWR", "VSTART"):
+            t = max(t, twr_free)
+        if op == "HRD":
+            while any(t - issued in (1, 2) for issued in hist_writes):
+                t += 1
+        if start is None:
+            start = t
+        if word["yield_point"]:
+            if last_yield is not None:
+                segment = max(segment, t - last_yield)
+            last_yield = t
+        cycle = t
+        if op in writes:
+            ready[word["d"].addr] = t + (MUL_LATENCY if op == "MUL" else ALU_LATENCY)
+        if op in ("DIV", "DIVS"):
+            div_free = t + 3 + div_steps(word["width"])
+        if op in ("MACC", "MCLR"):
+            macc_free = t + 5
+        if op == "HWR":
+            hist_writes = [issued for issued in hist_writes if t - issued < 2] + [t]
+        if op == "TWR":
+            twr_free = t + 3
+        if op == "END":
+            total = cycle + DONE_LATENCY - start
+            return total, max(segment, cycle - last_yield + DONE_LATENCY)
+        if op == "LOOP":
+            lmode = word["lmode"]
+            pair = 0 if lmode == "UP" else pairs - 1
+            loop_pc = pc + 1
+            pc += 1
+        elif word["loop_end"] and pair != (pairs - 1 if lmode == "UP" else 0):
+            pair += 1 if lmode == "UP" else -1
+            pc = loop_pc
+        else:
+            pc += 1
+
+
 # field order, widths and codes of ucode_t in rtl/sco_solver_pkg.sv
 OPS = ["NOP", "ADD", "SUB", "SUBMAX", "MAX", "MIN", "SHF", "SHR", "BITLEN", "MOV", "MUL",
-       "ACCSET", "ACCADD", "CMP", "DIV", "SQRT", "OUT", "SNAP", "LOOP", "END"]
+       "ACCSET", "ACCADD", "CMP", "DIV", "SQRT", "OUT", "SNAP", "LOOP", "END", "PACK", "SMOOTH",
+       "CSEL", "DIVS", "MACC", "MCLR", "HRD", "HWR", "TWR", "VSTART"]
 ASRC = ["RAM", "CONST", "ACC"]
-BSRC = ["RAM", "CONST", "HW", "ACC", "DIV", "SQRT"]
+BSRC = ["RAM", "CONST", "HW", "ACC", "DIV", "SQRT", "MACC"]
+FIELD = ["WORD", "LOW", "HIGH", "LOWS"]
+LMODE = ["SLOTS", "UP", "DOWN"]
 HWSRC = ["COUNT_I", "COUNT_P1", "COUNT_P2", "COUNT_P3", "EXCLUDED", "HALF_K", "PLAUS_OFF",
-         "PLAUS_GN", "PLAUS_SK", "NOISE_CAP", "GAIN"]
-PRED = ["ALL", "I", "P1", "P2", "P3"]
+         "PLAUS_GN", "PLAUS_SK", "NOISE_CAP", "GAIN", "X_EVEN", "X_ODD", "EXC_MIN", "ENS_MIN"]
+PRED = ["ALL", "I", "P1", "P2", "P3", "LANE", "NOT_FIRST", "NOT_LAST"]
 GUARD = ["NONE", "OFFSET", "GAIN", "SKEW", "CF", "NOT_CF", "CF_SKEW"]
-KBASE = ["ZERO", "LG", "NEG_LG", "NEG_N", "NEG_2N", "NEG_LOGM", "B", "NEG_B"]
+KBASE = ["ZERO", "LG", "NEG_LG", "NEG_N", "NEG_2N", "NEG_LOGM", "B", "NEG_B", "NEG_SMOOTH",
+         "NEG_WEIGHT"]
 COND = ["GT", "LE", "ANDNZ"]
 SNAP = ["FULL", "HALF"]
 STAT = ["SUM", "SQUARE", "DIFF", "LAG1", "LAG2", "DIFF2", "OVERRANGE", "FLAGS"]
 ADDR_W = 9
-UCODE_W = 105
+UCODE_W = 117
 
 
 def pack(word):
@@ -616,6 +895,11 @@ def pack(word):
     operand(word["b"])
     put(ASRC.index(word["asrc"]), 2)
     put(BSRC.index(word["bsrc"]), 3)
+    put(FIELD.index(word["a"].field if word["a"] is not None else "WORD"), 2)
+    put(FIELD.index(word["b"].field if word["b"] is not None else "WORD"), 2)
+    put(word["sel"], 4)
+    put(LMODE.index(word["lmode"]), 2)
+    put(int(word["yield_point"]), 1)
     put(word["konst"], 5)
     put(HWSRC.index(word["hw"]), 4)
     put(PRED.index(word["pred"]), 3)
@@ -625,7 +909,7 @@ def pack(word):
     put(int(word["loop_end"]), 1)
     put(int(word["double"]), 1)
     put(word["kimm"] & 0xFF, 8)
-    put(KBASE.index(word["kbase"]), 3)
+    put(KBASE.index(word["kbase"]), 4)
     put(COND.index(word["cond"]), 2)
     put(int(word["absolute"]), 1)
     put(kinds, 3)
@@ -652,6 +936,8 @@ def source_text(prog, word, side):
         return str(prog.consts[word["konst"]])
     if kind == "HW":
         return word["hw"].lower()
+    if kind == "MACC":
+        return "macc%d" % word["sel"]
     return kind.lower()
 
 
@@ -661,17 +947,25 @@ def disassemble(prog, word):
     if word["d"] is not None:
         parts.append(word["d"].text())
     if op in ("ADD", "SUB", "SUBMAX", "MAX", "MIN", "MUL", "CMP", "DIV", "SHF", "SHR", "BITLEN",
-              "ACCSET", "ACCADD", "OUT"):
+              "ACCSET", "ACCADD", "OUT", "PACK", "SMOOTH", "CSEL", "DIVS", "MACC", "HWR", "TWR",
+              "HRD"):
         parts.append(source_text(prog, word, "a"))
-    if op in ("ADD", "SUB", "SUBMAX", "MAX", "MIN", "MUL", "CMP", "DIV", "MOV", "SQRT") or (
+    if op in ("ADD", "SUB", "SUBMAX", "MAX", "MIN", "MUL", "CMP", "DIV", "MOV", "SQRT", "PACK",
+              "SMOOTH", "CSEL", "DIVS", "MACC", "TWR") or (
             op in ("SHF", "SHR") and word["kbase"] in ("B", "NEG_B")):
         parts.append(source_text(prog, word, "b"))
+    if op in ("HRD", "HWR"):
+        parts.append("ens" if word["sel"] == SEL_ENSEMBLE else "ram%d" % word["sel"])
+    if op == "MACC":
+        parts.append("macc%d" % word["sel"])
+    if op == "LOOP" and word["lmode"] != "SLOTS":
+        parts.append("pairs " + word["lmode"].lower())
     if op == "SNAP":
         parts.append("%s.%s" % (word["snap"].lower(), word["stat"].lower()))
-    if op in ("SHF", "SHR"):
+    if op in ("SHF", "SHR", "SMOOTH"):
         parts.append("k %d%s" % (word["kimm"], "" if word["kbase"] == "ZERO"
                                  else " " + word["kbase"].lower()))
-    if op in ("DIV", "SQRT"):
+    if op in ("DIV", "SQRT", "DIVS") or (op == "SHR" and word["width"]):
         parts.append("w %d" % word["width"])
     if op == "CMP":
         parts.append(word["cond"].lower() + (" abs" if word["absolute"] else ""))
@@ -686,11 +980,14 @@ def disassemble(prog, word):
         parts.append("rotated")
     if word["loop_end"]:
         parts.append("next")
+    if word["yield_point"]:
+        parts.append("yield")
     return " ".join(part for part in parts if part)
 
 
 def emit(prog, path):
     counts = {m: worst_cycles(prog, m) for m in BUILDS_M}
+    tables = {n: table_cycles(prog, n) for n in BUILDS_N}
     lines = []
     lines.append("// generated by rtl/gen/sco_solver_ucode_gen.py, do not edit")
     lines.append("package sco_solver_ucode_pkg;")
@@ -706,6 +1003,16 @@ def emit(prog, path):
     for m in BUILDS_M[:-1]:
         lines.append("      (NUM_CHANNELS == %d) ? %d :" % (m, counts[m]))
     lines.append("      %d;" % counts[BUILDS_M[-1]])
+    lines.append("")
+    lines.append("  // table program: first word, issue cycles from start to done with the spare free,")
+    lines.append("  // and the longest run between two yield points")
+    lines.append("  localparam int unsigned TABLE_PC = %d;" % prog.table_pc)
+    lines.append("  localparam int unsigned TABLE_WORST_CYCLES =")
+    for n in BUILDS_N[:-1]:
+        lines.append("      (CODE_WIDTH == %d) ? %d :" % (n, tables[n][0]))
+    lines.append("      %d;" % tables[BUILDS_N[-1]][0])
+    lines.append("  localparam int unsigned TABLE_SEGMENT_CYCLES = %d;"
+                 % max(seg for _, seg in tables.values()))
     lines.append("")
     lines.append("  localparam word_t UCODE_CONST[32] = '{")
     consts = prog.consts + [0] * (32 - len(prog.consts))
@@ -723,13 +1030,15 @@ def emit(prog, path):
                                                      disassemble(prog, word)))
     lines.append("  };")
     lines.append("")
+    lines.append("  localparam int unsigned UCODE_INDEX_W = $clog2(UCODE_LEN);")
+    lines.append("")
     lines.append("  function automatic ucode_t ucode_fetch(pc_t pc);")
-    lines.append("    return (pc < pc_t'(UCODE_LEN)) ? UCODE_ROM[pc] : '0;")
+    lines.append("    return (pc < pc_t'(UCODE_LEN)) ? UCODE_ROM[pc[UCODE_INDEX_W-1:0]] : '0;")
     lines.append("  endfunction")
     lines.append("")
     lines.append("endpackage")
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
-    return counts
+    return counts, tables
 
 
 def main():
@@ -738,11 +1047,17 @@ def main():
                                              / "sco_solver_ucode_pkg.sv"))
     args = parser.parse_args()
     prog = build_program()
-    counts = emit(prog, args.out)
-    print("%d words, %d constants, %d scalars" % (len(prog.code), len(prog.consts),
-                                                  len(prog.scalars)))
+    counts, tables = emit(prog, args.out)
+    print("%d words, %d constants, %d scalars, %d table scalars" % (
+        len(prog.code), len(prog.consts), len(prog.scalars), len(prog.table_scalars)))
     for m, cycles in counts.items():
-        print("M = %2d: %d cycles" % (m, cycles))
+        print("window program, M = %2d: %d cycles" % (m, cycles))
+    for n, (cycles, segment) in tables.items():
+        bound = 1 << (n + 6)
+        print("table program, N = %2d: %d cycles of %d, %.1f a pair, segment %d" % (
+            n, cycles, bound, cycles / (1 << (n - 1)), segment))
+        assert cycles <= bound, "table program exceeds 2^(N+6) cycles"
+        assert segment <= CHUNK_CYCLES, "yield points too far apart"
 
 
 if __name__ == "__main__":
