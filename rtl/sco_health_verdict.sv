@@ -14,10 +14,13 @@ module sco_health_verdict
     input  logic                             token_issue_i,
     input  logic                             token_software_i,
     input  logic          [NUM_CHANNELS-1:0] included_i,
+    input  chan_t         [NUM_CHANNELS-1:0] slot_chan_i,
+    input  logic                             mask_change_i,
     output stats_req_t                       snap_req_o,
     input  logic                             snap_gnt_i,
     input  stats_rsp_t                       snap_rsp_i,
-    output verdict_t                         verdict_o
+    output verdict_t                         verdict_o,
+    output logic          [NUM_CHANNELS-1:0] dead_exclude_o
 );
 
   localparam int unsigned SLOTS_W = CHAN_W + 1;
@@ -25,12 +28,13 @@ module sco_health_verdict
   localparam int unsigned ACC_W = STAT_W + CHAN_W;
   localparam int unsigned ROUND_W = STAT_W + 1;
   localparam int unsigned MAG_W = SAMPLE_W + 8;
+  localparam int unsigned MEAN_W = MAG_W + 1;
   localparam int unsigned HALF_W = MAG_W / 2;
   localparam int unsigned MEAN_SQUARE_W = 2 * MAG_W;
   localparam int unsigned VAR_W = MEAN_SQUARE_W + 2;
   localparam int unsigned RATIO_W = $bits(cfg_i.oob_ratio) + SLOTS_W;
-  localparam int unsigned PROD_W = ACC_W + RATIO_W + 9;
-  localparam int unsigned STEP_W = $clog2(RATIO_W);
+  localparam int unsigned PRODUCT_CYCLES = 2 * RATIO_W;
+  localparam int unsigned STEP_W = $clog2(PRODUCT_CYCLES);
   localparam int unsigned LAMBDA_SHIFT = 40 - 2 * CODE_WIDTH;
   localparam int unsigned LAMBDA_W = SLOTS_W + $bits(cfg_i.silent_limit) + LAMBDA_SHIFT;
   localparam int unsigned CLIP_W = SLOTS_W + LOG2_P + WINDOW_LOG2_MAX;
@@ -39,19 +43,19 @@ module sco_health_verdict
   localparam int unsigned READ_STEP_W = 3;
   localparam int unsigned MEAN_STAGES = 4;
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
-  localparam logic [ROUND_W-1:0] ROUND_ONE = 1;
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [ROUND_W-1:0] round_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic [SLOTS_W-1:0] slots_t;
 
   typedef enum logic [2:0] {
     STATE_IDLE    = 3'd0,
     STATE_READ    = 3'd1,
     STATE_PRODUCT = 3'd2,
-    STATE_JUDGE   = 3'd3,
-    STATE_DONE    = 3'd4
+    STATE_DEAD    = 3'd3,
+    STATE_JUDGE   = 3'd4,
+    STATE_HELD    = 3'd5,
+    STATE_DONE    = 3'd6
   } state_e;
 
   typedef struct packed {
@@ -174,17 +178,27 @@ module sco_health_verdict
   logic                              granted;
   read_tag_t [SNAP_READ_LATENCY-1:0] tag_q;
   logic      [           STEP_W-1:0] product_step_q;
+  logic                              dead_done;
+  logic                              present;
+  logic                              present_q;
 
   assign start = state_q == STATE_IDLE && period_i.phase == PHASE_SOLVE
       && period_i.count == COUNT_FRAME_W'(SNAP_READY_CYCLE);
+
+  // The finished verdict is held until solve slot cycle VERDICT_BUDGET - 1, so done, a dead
+  // channel exclusion and the end of the reason 5 span do not depend on the arithmetic's length.
+  assign present = period_i.phase == PHASE_SOLVE
+      && period_i.count == COUNT_FRAME_W'(VERDICT_BUDGET - 2);
 
   always_comb begin
     state_d = state_q;
     case (state_q)
       STATE_IDLE:    if (start) state_d = STATE_READ;
       STATE_READ:    if (issued_q && !busy) state_d = STATE_PRODUCT;
-      STATE_PRODUCT: if (product_step_q == STEP_W'(RATIO_W - 1)) state_d = STATE_JUDGE;
-      STATE_JUDGE:   state_d = STATE_DONE;
+      STATE_PRODUCT: if (product_step_q == STEP_W'(PRODUCT_CYCLES - 1)) state_d = STATE_DEAD;
+      STATE_DEAD:    if (dead_done) state_d = STATE_JUDGE;
+      STATE_JUDGE:   state_d = STATE_HELD;
+      STATE_HELD:    if (present) state_d = STATE_DONE;
       default:       ;
     endcase
     if (period_i.decision) begin
@@ -194,9 +208,11 @@ module sco_health_verdict
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= STATE_IDLE;
+      state_q   <= STATE_IDLE;
+      present_q <= 1'b0;
     end else begin
-      state_q <= state_d;
+      state_q   <= state_d;
+      present_q <= present;
     end
   end
 
@@ -246,9 +262,10 @@ module sco_health_verdict
   logic signed [STAT_W-1:0] data;
   logic                     response_included;
   logic                     sat_q;
-  acc_t                     overrange_sum_q;
-  acc_t                     diff_sum_q;
-  acc_t                     diff2_sum_q;
+  acc_t                     overrange_sum;
+  acc_t                     diff_sum;
+  acc_t                     diff2_sum;
+  logic        [       4:0] sum_busy;
 
   assign response          = tag_q[SNAP_READ_LATENCY-1];
   assign data              = snap_rsp_i.data;
@@ -256,50 +273,65 @@ module sco_health_verdict
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sat_q           <= 1'b0;
-      overrange_sum_q <= '0;
-      diff_sum_q      <= '0;
-      diff2_sum_q     <= '0;
+      sat_q <= 1'b0;
     end else if (start) begin
-      sat_q           <= 1'b0;
-      overrange_sum_q <= '0;
-      diff_sum_q      <= '0;
-      diff2_sum_q     <= '0;
-    end else if (response.valid) begin
-      case (response.stat)
-        STAT_FLAGS: begin
-          if (response_included && data[FLAG_SATURATED]) begin
-            sat_q <= 1'b1;
-          end
-        end
-        STAT_OVERRANGE: begin
-          if (response_included) begin
-            overrange_sum_q <= overrange_sum_q + acc_t'(data);
-          end
-        end
-        STAT_DIFF: begin
-          if (pair_q[response.slot]) begin
-            diff_sum_q <= diff_sum_q + acc_t'(data);
-          end
-        end
-        STAT_DIFF2: begin
-          if (triple_q[response.slot]) begin
-            diff2_sum_q <= diff2_sum_q + acc_t'(data);
-          end
-        end
-        default: ;
-      endcase
+      sat_q <= 1'b0;
+    end else if (response.valid && response.stat == STAT_FLAGS && response_included
+                 && data[FLAG_SATURATED]) begin
+      sat_q <= 1'b1;
     end
   end
+
+  sco_health_sum #(
+      .WIDTH(ACC_W),
+      .LOW_W(ACC_W / 2)
+  ) u_overrange_sum (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (start),
+      .add_i   (response.valid && response.stat == STAT_OVERRANGE && response_included),
+      .addend_i(acc_t'(data)),
+      .sum_o   (overrange_sum),
+      .busy_o  (sum_busy[0])
+  );
+
+  sco_health_sum #(
+      .WIDTH(ACC_W),
+      .LOW_W(ACC_W / 2)
+  ) u_diff_sum (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (start),
+      .add_i   (response.valid && response.stat == STAT_DIFF && pair_q[response.slot]),
+      .addend_i(acc_t'(data)),
+      .sum_o   (diff_sum),
+      .busy_o  (sum_busy[1])
+  );
+
+  sco_health_sum #(
+      .WIDTH(ACC_W),
+      .LOW_W(ACC_W / 2)
+  ) u_diff2_sum (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (start),
+      .add_i   (response.valid && response.stat == STAT_DIFF2 && triple_q[response.slot]),
+      .addend_i(acc_t'(data)),
+      .sum_o   (diff2_sum),
+      .busy_o  (sum_busy[2])
+  );
 
   // slot mean and its square
   // The square of the 24-bit magnitude is taken as three 12 by 12 products, so no stage holds a
   // multiply wider than the 16 by 16 budget.
   slot_tag_t   [  MEAN_STAGES-1:0] mean_tag_q;
-  logic        [              5:0] mean_shift;
+  logic        [              5:0] mean_shift_q;
   round_t                          round_q;
   round_t                          mean_q;
   logic        [        MAG_W-1:0] magnitude_q;
+  logic signed [       MEAN_W-1:0] signed_mean_q;
+  logic signed [       MEAN_W-1:0] signed_mean_delay_q;
+  logic signed [       MEAN_W-1:0] mean_square_mean_q;
   logic        [     2*HALF_W-1:0] high_high_q;
   logic        [     2*HALF_W-1:0] high_low_q;
   logic        [     2*HALF_W-1:0] low_low_q;
@@ -317,7 +349,6 @@ module sco_health_verdict
 
   // range check on the signed mean, in parallel with its negation
   assign mean_out_of_range = mean_q > round_t'(MAG_MAX) || mean_q < -round_t'(MAG_MAX);
-  assign mean_shift = 6'(LOG2_P + 2) + 6'(period_i.window_log2);
   assign mean_load = mean_tag_q[MEAN_STAGES-1].valid;
   assign square_load = response.valid && response.stat == STAT_SQUARE;
   assign pair_ready = mean_square_held_q && square_held_q;
@@ -325,9 +356,13 @@ module sco_health_verdict
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mean_tag_q             <= '0;
+      mean_shift_q           <= '0;
       round_q                <= '0;
       mean_q                 <= '0;
       magnitude_q            <= '0;
+      signed_mean_q          <= '0;
+      signed_mean_delay_q    <= '0;
+      mean_square_mean_q     <= '0;
       high_high_q            <= '0;
       high_low_q             <= '0;
       low_low_q              <= '0;
@@ -344,21 +379,29 @@ module sco_health_verdict
         mean_tag_q[i] <= mean_tag_q[i-1];
       end
 
-      round_q <= round_t'(data) + (ROUND_ONE << (mean_shift - 1'b1));
-      mean_q  <= round_q >>> mean_shift;
+      // The rounding add follows the shift, as rnd(x, k) = (floor(x / 2^(k-1)) + 1) >> 1, which
+      // keeps it off the path from the response.
+      mean_shift_q <= 6'(LOG2_P + 1) + 6'(period_i.window_log2);
+      round_q      <= round_t'(data) >>> mean_shift_q;
+      mean_q       <= (round_q + round_t'(1)) >>> 1;
       if (mean_out_of_range) begin
-        magnitude_q <= MAG_MAX;
+        magnitude_q   <= MAG_MAX;
+        signed_mean_q <= mean_q < 0 ? -MEAN_W'(MAG_MAX) : MEAN_W'(MAG_MAX);
       end else if (mean_q < 0) begin
-        magnitude_q <= MAG_W'(-mean_q);
+        magnitude_q   <= MAG_W'(-mean_q);
+        signed_mean_q <= MEAN_W'(mean_q);
       end else begin
-        magnitude_q <= MAG_W'(mean_q);
+        magnitude_q   <= MAG_W'(mean_q);
+        signed_mean_q <= MEAN_W'(mean_q);
       end
+      signed_mean_delay_q <= signed_mean_q;
       high_high_q <= magnitude_q[MAG_W-1:HALF_W] * magnitude_q[MAG_W-1:HALF_W];
-      high_low_q  <= magnitude_q[MAG_W-1:HALF_W] * magnitude_q[HALF_W-1:0];
-      low_low_q   <= magnitude_q[HALF_W-1:0] * magnitude_q[HALF_W-1:0];
+      high_low_q <= magnitude_q[MAG_W-1:HALF_W] * magnitude_q[HALF_W-1:0];
+      low_low_q <= magnitude_q[HALF_W-1:0] * magnitude_q[HALF_W-1:0];
       if (mean_load) begin
         mean_square_included_q <= mean_tag_q[MEAN_STAGES-1].included;
         mean_square_slot_q <= mean_tag_q[MEAN_STAGES-1].slot;
+        mean_square_mean_q <= signed_mean_delay_q;
         mean_square_q <= (MEAN_SQUARE_W'(high_high_q) << (2 * HALF_W))
             + (MEAN_SQUARE_W'(high_low_q) << (HALF_W + 1)) + MEAN_SQUARE_W'(low_low_q);
       end
@@ -384,38 +427,62 @@ module sco_health_verdict
   // variance and sums over the included slots
   logic                            variance_valid_q;
   logic                            variance_included_q;
+  chan_t                           variance_slot_q;
+  logic signed [       MEAN_W-1:0] variance_mean_q;
+  logic        [       STAT_W-1:0] variance_floor;
   logic signed [        VAR_W-1:0] variance_q;
   logic        [MEAN_SQUARE_W-1:0] variance_mean_square_q;
-  logic        [        ACC_W-1:0] variance_sum_q;
-  logic        [        ACC_W-1:0] mean_square_sum_q;
+  logic        [        ACC_W-1:0] variance_sum;
+  logic        [        ACC_W-1:0] mean_square_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       variance_valid_q       <= 1'b0;
       variance_included_q    <= 1'b0;
+      variance_slot_q        <= '0;
+      variance_mean_q        <= '0;
       variance_q             <= '0;
       variance_mean_square_q <= '0;
-      variance_sum_q         <= '0;
-      mean_square_sum_q      <= '0;
     end else begin
       variance_valid_q       <= pair_ready;
       variance_included_q    <= mean_square_included_q;
+      variance_slot_q        <= mean_square_slot_q;
+      variance_mean_q        <= mean_square_mean_q;
       variance_q             <= VAR_W'(square_q) - $signed({2'b00, mean_square_q});
       variance_mean_square_q <= mean_square_q;
-      if (start) begin
-        variance_sum_q    <= '0;
-        mean_square_sum_q <= '0;
-      end else if (variance_valid_q && variance_included_q) begin
-        if (variance_q > 0) begin
-          variance_sum_q <= variance_sum_q + ACC_W'(variance_q[STAT_W-1:0]);
-        end
-        mean_square_sum_q <= mean_square_sum_q + ACC_W'(variance_mean_square_q);
-      end
     end
   end
 
+  assign variance_floor = variance_q > 0 ? variance_q[STAT_W-1:0] : '0;
+
+  sco_health_sum #(
+      .WIDTH(ACC_W),
+      .LOW_W(ACC_W / 2)
+  ) u_variance_sum (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (start),
+      .add_i   (variance_valid_q && variance_included_q),
+      .addend_i(ACC_W'(variance_floor)),
+      .sum_o   (variance_sum),
+      .busy_o  (sum_busy[3])
+  );
+
+  sco_health_sum #(
+      .WIDTH(ACC_W),
+      .LOW_W(ACC_W / 2)
+  ) u_mean_square_sum (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (start),
+      .add_i   (variance_valid_q && variance_included_q),
+      .addend_i(ACC_W'(variance_mean_square_q)),
+      .sum_o   (mean_square_sum),
+      .busy_o  (sum_busy[4])
+  );
+
   always_comb begin
-    busy = mean_square_held_q || square_held_q || variance_valid_q;
+    busy = mean_square_held_q || square_held_q || variance_valid_q || sum_busy != '0;
     for (int i = 0; i < SNAP_READ_LATENCY; i++) begin
       busy = busy || tag_q[i].valid;
     end
@@ -424,47 +491,67 @@ module sco_health_verdict
     end
   end
 
-  // out-of-band products by shift and add
-  // Each step adds into the upper half and shifts the product right, so the adder is only as wide
-  // as the sum and not as the product.
-  logic signed [    ACC_W:0] band_high_upper_q;
-  logic signed [    ACC_W:0] band_low_upper_q;
-  logic        [RATIO_W-1:0] band_high_lower_q;
-  logic        [RATIO_W-1:0] band_low_lower_q;
-  logic signed [    ACC_W:0] band_high_sum;
-  logic signed [    ACC_W:0] band_low_sum;
-  prod_t                     band_high;
-  prod_t                     band_low;
-  logic                      product_load;
+  // out-of-band products
+  logic [RATIO_W-1:0] ratio_q;
+  logic               product_load;
+  logic               above_band;
 
   assign product_load = state_q == STATE_READ && state_d == STATE_PRODUCT;
-  assign band_high_sum = band_high_upper_q + (band_high_lower_q[0] ? (ACC_W + 1)'(diff2_sum_q) : '0);
-  assign band_low_sum = band_low_upper_q + (band_low_lower_q[0] ? (ACC_W + 1)'(diff_sum_q) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      product_step_q    <= '0;
-      band_high_upper_q <= '0;
-      band_low_upper_q  <= '0;
-      band_high_lower_q <= '0;
-      band_low_lower_q  <= '0;
-    end else if (product_load) begin
-      product_step_q    <= '0;
-      band_high_upper_q <= '0;
-      band_low_upper_q  <= '0;
-      band_high_lower_q <= RATIO_W'(pair_count_q);
-      band_low_lower_q  <= RATIO_W'(cfg_i.oob_ratio * triple_count_q);
-    end else if (state_q == STATE_PRODUCT) begin
-      product_step_q    <= product_step_q + 1'b1;
-      band_high_upper_q <= band_high_sum >>> 1;
-      band_low_upper_q  <= band_low_sum >>> 1;
-      band_high_lower_q <= {band_high_sum[0], band_high_lower_q[RATIO_W-1:1]};
-      band_low_lower_q  <= {band_low_sum[0], band_low_lower_q[RATIO_W-1:1]};
+      ratio_q        <= '0;
+      product_step_q <= '0;
+    end else begin
+      ratio_q <= RATIO_W'(cfg_i.oob_ratio * triple_count_q);
+      if (product_load) begin
+        product_step_q <= '0;
+      end else if (state_q == STATE_PRODUCT) begin
+        product_step_q <= product_step_q + 1'b1;
+      end
     end
   end
 
-  assign band_high = prod_t'($signed({band_high_upper_q, band_high_lower_q})) <<< 8;
-  assign band_low  = prod_t'($signed({band_low_upper_q, band_low_lower_q}));
+  sco_health_band #(
+      .ACC_W  (ACC_W),
+      .RATIO_W(RATIO_W)
+  ) u_band (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (product_load),
+      .step_i      (state_q == STATE_PRODUCT),
+      .pair_count_i(RATIO_W'(pair_count_q)),
+      .ratio_i     (ratio_q),
+      .diff_sum_i  (diff_sum),
+      .diff2_sum_i (diff2_sum),
+      .above_o     (above_band)
+  );
+
+  // dead channel test on the slot variances and means
+  logic [NUM_CHANNELS-1:0] dead_slot;
+  logic                    dead_candidate;
+  logic                    dead_agree;
+
+  sco_health_dead #(
+      .MEAN_W(MEAN_W)
+  ) u_dead (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dead_shift_i   (cfg_i.dead_shift),
+      .plaus_gain_i   (cfg_i.plaus_gain),
+      .plaus_offset_i (cfg_i.plaus_offset),
+      .start_i        (start),
+      .slot_valid_i   (variance_valid_q),
+      .slot_i         (variance_slot_q),
+      .slot_included_i(variance_included_q),
+      .variance_i     (variance_floor),
+      .mean_i         (variance_mean_q),
+      .test_i         (product_load),
+      .done_o         (dead_done),
+      .candidate_o    (dead_candidate),
+      .agree_o        (dead_agree),
+      .dead_o         (dead_slot)
+  );
 
   // limits of the clipping and silent tests
   logic [  CLIP_W-1:0] clip_limit_q;
@@ -489,7 +576,7 @@ module sco_health_verdict
   logic band_q;
   logic low_variance;
 
-  assign low_variance = variance_sum_q < ACC_W'(lambda_q);
+  assign low_variance = variance_sum < ACC_W'(lambda_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -506,15 +593,68 @@ module sco_health_verdict
       band_q     <= 1'b0;
     end else if (state_q == STATE_JUDGE) begin
       sat_done_q <= sat_q;
-      clip_q     <= overrange_sum_q > acc_t'(clip_limit_q);
-      silent_q   <= low_variance && mean_square_sum_q < ACC_W'(lambda_q);
-      dc_q       <= low_variance && mean_square_sum_q >= ACC_W'(lambda_q);
-      band_q     <= band_high > band_low;
+      clip_q     <= overrange_sum > acc_t'(clip_limit_q);
+      silent_q   <= low_variance && mean_square_sum < ACC_W'(lambda_q);
+      dc_q       <= low_variance && mean_square_sum >= ACC_W'(lambda_q);
+      band_q     <= above_band;
+    end
+  end
+
+  // exclusion mask changes from settle 0 to the cycle before done
+  logic mask_changed_q;
+  logic exclusion_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_changed_q <= 1'b0;
+      exclusion_q    <= 1'b0;
+    end else begin
+      if (period_i.settle0) begin
+        mask_changed_q <= mask_change_i;
+      end else if (mask_change_i) begin
+        mask_changed_q <= 1'b1;
+      end
+      if (start) begin
+        exclusion_q <= 1'b0;
+      end else if (present) begin
+        exclusion_q <= mask_changed_q;
+      end
+    end
+  end
+
+  // dead candidates by channel
+  logic                     spread_q;
+  logic                     dead_found_q;
+  logic  [NUM_CHANNELS-1:0] dead_chan_q;
+  chan_t                    spread_chan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spread_q      <= 1'b0;
+      dead_found_q  <= 1'b0;
+      dead_chan_q   <= '0;
+      spread_chan_q <= '0;
+    end else begin
+      if (start) begin
+        spread_q     <= 1'b0;
+        dead_found_q <= 1'b0;
+      end else if (state_q == STATE_JUDGE) begin
+        spread_q     <= dead_candidate && !dead_agree;
+        dead_found_q <= dead_candidate && dead_agree;
+        dead_chan_q  <= '0;
+        for (int s = NUM_CHANNELS - 1; s >= 0; s--) begin
+          if (dead_slot[s]) begin
+            dead_chan_q[slot_chan_i[s]] <= 1'b1;
+            spread_chan_q <= slot_chan_i[s];
+          end
+        end
+      end
     end
   end
 
   // verdict in the order of the reasons
   chan_t parity_chan;
+  logic  dead_exclusion;
 
   always_comb begin
     parity_chan = '0;
@@ -530,6 +670,7 @@ module sco_health_verdict
     verdict_o.valid  = 1'b0;
     verdict_o.reason = log_code_e'('0);
     verdict_o.chan   = '0;
+    dead_exclusion   = 1'b0;
     if (gap_q) begin
       verdict_o.reason = LOG_WINDOW_GAP;
     end else if (token_q) begin
@@ -539,6 +680,8 @@ module sco_health_verdict
     end else if (parity_q != '0) begin
       verdict_o.reason = LOG_WINDOW_PARITY;
       verdict_o.chan   = parity_chan;
+    end else if (exclusion_q) begin
+      verdict_o.reason = LOG_WINDOW_EXCLUSION;
     end else if (sat_done_q) begin
       verdict_o.reason = LOG_WINDOW_SATURATION;
     end else if (clip_q) begin
@@ -549,10 +692,19 @@ module sco_health_verdict
       verdict_o.reason = LOG_WINDOW_DC;
     end else if (band_q) begin
       verdict_o.reason = LOG_WINDOW_OUT_OF_BAND;
+    end else if (spread_q) begin
+      verdict_o.reason = LOG_WINDOW_SPREAD;
+      verdict_o.chan   = spread_chan_q;
+    end else if (dead_found_q) begin
+      verdict_o.reason = LOG_WINDOW_EXCLUSION;
+      dead_exclusion   = 1'b1;
     end else begin
       verdict_o.valid = verdict_o.done;
     end
   end
+
+  // the verdict excludes its dead channels as done rises
+  assign dead_exclude_o = present_q && dead_exclusion ? dead_chan_q : '0;
 
 `ifndef SYNTHESIS
   `SCO_ASSERT(
@@ -561,6 +713,8 @@ module sco_health_verdict
   `SCO_ASSERT(
       verdict_budget_a,
       period_i.phase == PHASE_SOLVE && period_i.count == COUNT_FRAME_W'(VERDICT_BUDGET - 1) |-> verdict_o.done)
+  `SCO_ASSERT(arithmetic_ended_a, present |-> state_q == STATE_HELD)
+  `SCO_ASSERT(done_at_budget_a, verdict_o.done && !$past(verdict_o.done) |-> $past(present))
   `SCO_ASSERT(response_present_a, response.valid |-> snap_rsp_i.valid)
   `SCO_ASSERT(square_not_lost_a, square_load |-> !square_held_q || pair_ready)
   `SCO_ASSERT(mean_square_not_lost_a, mean_load |-> !mean_square_held_q || pair_ready)
@@ -568,10 +722,15 @@ module sco_health_verdict
   `SCO_ASSERT(mean_in_range_a,
               mean_tag_q[2].valid |-> magnitude_q != MAG_MAX || mean_tag_q[2].included == 1'b0)
   `SCO_ASSERT_KNOWN(verdict_known_a, verdict_o)
+  `SCO_ASSERT(dead_exclusion_at_done_a, dead_exclude_o != '0 |-> verdict_o.done && !$past
+                                        (verdict_o.done))
   `SCO_ASSERT_KNOWN(request_known_a, snap_req_o.valid)
   `SCO_COVER(late_token_c, verdict_o.done && token_q && !$past(token_q))
   `SCO_COVER(band_c, verdict_o.done && verdict_o.reason == LOG_WINDOW_OUT_OF_BAND)
   `SCO_COVER(silent_c, verdict_o.done && verdict_o.reason == LOG_WINDOW_SILENT)
+  `SCO_COVER(exclusion_c, verdict_o.done && exclusion_q)
+  `SCO_COVER(spread_c, verdict_o.done && verdict_o.reason == LOG_WINDOW_SPREAD)
+  `SCO_COVER(dead_exclusion_c, dead_exclude_o != '0)
 `endif
 
 endmodule

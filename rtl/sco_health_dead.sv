@@ -1,0 +1,293 @@
+`include "sco_assert.svh"
+
+module sco_health_dead
+  import sco_pkg::*;
+#(
+    parameter  int unsigned MEAN_W     = SAMPLE_W + 9,
+    localparam int unsigned VARIANCE_W = STAT_W
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic        [             3:0] dead_shift_i,
+    input  logic        [            15:0] plaus_gain_i,
+    input  logic        [            15:0] plaus_offset_i,
+    input  logic                           start_i,
+    input  logic                           slot_valid_i,
+    input  chan_t                          slot_i,
+    input  logic                           slot_included_i,
+    input  logic        [  VARIANCE_W-1:0] variance_i,
+    input  logic signed [      MEAN_W-1:0] mean_i,
+    input  logic                           test_i,
+    output logic                           done_o,
+    output logic                           candidate_o,
+    output logic                           agree_o,
+    output logic        [NUM_CHANNELS-1:0] dead_o
+);
+
+  localparam int unsigned HALF_W = 16;
+  localparam int unsigned REST_W = CHAN_W + 1;
+  localparam int unsigned SUM_W = 32;
+  localparam int unsigned OFFSET_SHIFT = 20 - CODE_WIDTH;
+  localparam int unsigned PREP_CYCLES = 4;
+  localparam int unsigned PREP_W = $clog2(PREP_CYCLES);
+
+  typedef logic [VARIANCE_W-1:0] variance_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  typedef enum logic [2:0] {
+    STATE_IDLE  = 3'd0,
+    STATE_PREP  = 3'd1,
+    STATE_SCAN  = 3'd2,
+    STATE_LIMIT = 3'd3,
+    STATE_CHECK = 3'd4,
+    STATE_DONE  = 3'd5
+  } state_e;
+
+  // slot values of the window
+  variance_t                      variance_q [NUM_CHANNELS];
+  logic signed [      MEAN_W-1:0] mean_q     [NUM_CHANNELS];
+  logic        [NUM_CHANNELS-1:0] included_q;
+  variance_t                      maximum_q;
+
+  always_ff @(posedge clk_i) begin
+    if (slot_valid_i) begin
+      variance_q[slot_i] <= variance_i;
+      mean_q[slot_i]     <= mean_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      included_q <= '0;
+      maximum_q  <= '0;
+    end else if (start_i) begin
+      included_q <= '0;
+      maximum_q  <= '0;
+    end else if (slot_valid_i) begin
+      included_q[slot_i] <= slot_included_i;
+      if (slot_included_i && variance_i > maximum_q) begin
+        maximum_q <= variance_i;
+      end
+    end
+  end
+
+  // sequencer
+  state_e              state_q;
+  logic   [PREP_W-1:0] prep_q;
+  chan_t               index_q;
+  logic                issue;
+  logic                draining;
+
+  assign issue = state_q == STATE_SCAN || state_q == STATE_CHECK;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= STATE_IDLE;
+      prep_q  <= '0;
+      index_q <= '0;
+    end else if (start_i) begin
+      state_q <= STATE_IDLE;
+      prep_q  <= '0;
+      index_q <= '0;
+    end else begin
+      case (state_q)
+        STATE_IDLE: begin
+          if (test_i) begin
+            state_q <= STATE_PREP;
+            prep_q  <= '0;
+          end
+        end
+        STATE_PREP: begin
+          prep_q <= prep_q + 1'b1;
+          if (prep_q == PREP_W'(PREP_CYCLES - 1)) begin
+            state_q <= STATE_SCAN;
+            index_q <= '0;
+          end
+        end
+        STATE_SCAN, STATE_CHECK: begin
+          index_q <= index_q + 1'b1;
+          if (index_q == chan_t'(NUM_CHANNELS - 1)) begin
+            state_q <= state_q == STATE_SCAN ? STATE_LIMIT : STATE_DONE;
+          end
+        end
+        STATE_LIMIT: begin
+          if (!draining) begin
+            state_q <= STATE_CHECK;
+            index_q <= '0;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // limits from the largest variance
+  // The gain test (v_max - v_s) * 2^16 <= PLAUS_GAIN * v_max holds exactly when v_s is at least
+  // v_max - floor(PLAUS_GAIN * v_max / 2^16), so the product is formed once, in 16-bit pieces.
+  logic      [ 3:0] dead_shift_q;
+  logic      [15:0] plaus_gain_q;
+  logic      [15:0] plaus_offset_q;
+  variance_t        dead_limit_q;
+  logic      [31:0] piece_q        [3];
+  logic      [16:0] gain_low_q;
+  logic      [31:0] gain_high_q;
+  variance_t        gain_q;
+  variance_t        threshold_q;
+  variance_t        below_mask;
+
+  assign below_mask = ~(variance_t'('1) << dead_shift_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_shift_q   <= '0;
+      plaus_gain_q   <= '0;
+      plaus_offset_q <= '0;
+      dead_limit_q   <= '0;
+      piece_q        <= '{default: '0};
+      gain_low_q     <= '0;
+      gain_high_q    <= '0;
+      gain_q         <= '0;
+      threshold_q    <= '0;
+    end else begin
+      dead_shift_q   <= dead_shift_i;
+      plaus_gain_q   <= plaus_gain_i;
+      plaus_offset_q <= plaus_offset_i;
+      dead_limit_q   <= (maximum_q >> dead_shift_q) + variance_t'((maximum_q & below_mask) != '0);
+      for (int i = 0; i < 3; i++) begin
+        piece_q[i] <= plaus_gain_q * maximum_q[i*HALF_W+:HALF_W];
+      end
+      gain_low_q  <= 17'(piece_q[1][HALF_W-1:0]) + 17'(piece_q[0][31:HALF_W]);
+      gain_high_q <= piece_q[2] + 32'(piece_q[1][31:HALF_W]);
+      gain_q      <= {gain_high_q + 32'(gain_low_q[HALF_W]), gain_low_q[HALF_W-1:0]};
+      threshold_q <= maximum_q - gain_q;
+    end
+  end
+
+  // slot pick
+  logic                     pick_valid_q;
+  logic                     pick_check_q;
+  chan_t                    pick_slot_q;
+  logic                     pick_included_q;
+  variance_t                pick_variance_q;
+  logic signed [MEAN_W-1:0] pick_mean_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q    <= 1'b0;
+      pick_check_q    <= 1'b0;
+      pick_slot_q     <= '0;
+      pick_included_q <= 1'b0;
+      pick_variance_q <= '0;
+      pick_mean_q     <= '0;
+    end else begin
+      pick_valid_q    <= issue && !start_i;
+      pick_check_q    <= state_q == STATE_CHECK;
+      pick_slot_q     <= index_q;
+      pick_included_q <= included_q[index_q];
+      pick_variance_q <= variance_q[index_q];
+      pick_mean_q     <= mean_q[index_q];
+    end
+  end
+
+  // dead candidates and the remaining slots
+  logic [NUM_CHANNELS-1:0] dead_q;
+  logic [      REST_W-1:0] rest_count_q;
+  sum_t                    rest_sum_q;
+  logic                    scan_member;
+
+  assign scan_member = pick_included_q && !(pick_variance_q < dead_limit_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q       <= '0;
+      rest_count_q <= '0;
+      rest_sum_q   <= '0;
+    end else if (start_i) begin
+      dead_q       <= '0;
+      rest_count_q <= '0;
+      rest_sum_q   <= '0;
+    end else if (pick_valid_q && !pick_check_q) begin
+      dead_q[pick_slot_q] <= pick_included_q && pick_variance_q < dead_limit_q;
+      if (scan_member) begin
+        rest_count_q <= rest_count_q + 1'b1;
+        rest_sum_q   <= rest_sum_q + sum_t'(pick_mean_q);
+      end
+    end
+  end
+
+  // offset limit |R| * PLAUS_OFFSET * 2^(20 - N)
+  sum_t limit_q;
+  sum_t negative_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q          <= '0;
+      negative_limit_q <= '0;
+    end else begin
+      limit_q          <= sum_t'(rest_count_q * plaus_offset_q) << OFFSET_SHIFT;
+      negative_limit_q <= -limit_q;
+    end
+  end
+
+  // agreement of the remaining slots
+  logic valid_1_q;
+  logic member_1_q;
+  logic gain_ok_1_q;
+  sum_t scaled_1_q;
+  logic valid_2_q;
+  logic member_2_q;
+  logic gain_ok_2_q;
+  sum_t spread_2_q;
+  logic agree_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_1_q   <= 1'b0;
+      member_1_q  <= 1'b0;
+      gain_ok_1_q <= 1'b0;
+      scaled_1_q  <= '0;
+      valid_2_q   <= 1'b0;
+      member_2_q  <= 1'b0;
+      gain_ok_2_q <= 1'b0;
+      spread_2_q  <= '0;
+    end else begin
+      valid_1_q   <= pick_valid_q && pick_check_q && !start_i;
+      member_1_q  <= pick_included_q && !dead_q[pick_slot_q];
+      gain_ok_1_q <= pick_variance_q >= threshold_q;
+      scaled_1_q  <= sum_t'($signed({1'b0, rest_count_q}) * pick_mean_q);
+      valid_2_q   <= valid_1_q && !start_i;
+      member_2_q  <= member_1_q;
+      gain_ok_2_q <= gain_ok_1_q;
+      spread_2_q  <= scaled_1_q - rest_sum_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agree_q <= 1'b1;
+    end else if (start_i) begin
+      agree_q <= 1'b1;
+    end else if (valid_2_q && member_2_q) begin
+      if (!gain_ok_2_q || spread_2_q > limit_q || spread_2_q < negative_limit_q) begin
+        agree_q <= 1'b0;
+      end
+    end
+  end
+
+  assign draining    = pick_valid_q || valid_1_q || valid_2_q;
+
+  assign done_o      = state_q == STATE_DONE && !draining;
+  assign candidate_o = dead_q != '0;
+  assign agree_o     = agree_q;
+  assign dead_o      = dead_q;
+
+`ifndef SYNTHESIS
+  `SCO_ASSERT(test_when_idle_a, test_i |-> state_q == STATE_IDLE)
+  `SCO_ASSERT(dead_included_a, (dead_q & ~included_q) == '0)
+  `SCO_ASSERT(threshold_in_range_a, state_q == STATE_CHECK |-> threshold_q <= maximum_q)
+  `SCO_ASSERT_KNOWN(done_known_a, done_o)
+  `SCO_COVER(candidate_agree_c, done_o && candidate_o && agree_o)
+  `SCO_COVER(candidate_spread_c, done_o && candidate_o && !agree_o)
+`endif
+
+endmodule
