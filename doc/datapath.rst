@@ -311,19 +311,41 @@ They are in the generated package ``sco_taps_pkg``. For a stream *u*::
 
 The correction runs in two passes over the ogain output *y*. Samples of a
 frame that is not valid are taken as zero (*v*), so a gap contributes zero
-neighbors::
+neighbors. A sample of a channel that the health unit has excluded is
+replaced by an interpolation of its eight nearest neighbors in the stream
+(*w*) before the first pass, because a stuck channel's code would otherwise
+enter the derivative of every sample within seven places of it::
 
-   v[m]  = y[m] when its frame is valid, 0 otherwise
-   z1[m] = v[m] − C(τ_m, v)[m]       when its frame is valid, 0 otherwise
-   z[m]  = sat16(y[m] − C(τ_m, z1)[m])
+   v[m]    = y[m] when its frame is valid, 0 otherwise
+   F(v)[m] = sat16(rnd(Σ_{k=1..4} g[k] · (v[m−k] + v[m+k]), 8))
+   w[m]    = F(v)[m] when the channel of m is excluded and its frame is
+             valid, v[m] otherwise
+   z1[m]   = w[m] − C(τ_m, w)[m]   when its frame is valid, 0 otherwise
+   x[m]    = w[m] when the channel of m is excluded and its frame is
+             valid, y[m] otherwise
+   z[m]    = sat16(x[m] − C(τ_m, z1)[m])
+
+The weights g[k] are the Lagrange midpoint weights of degree seven in units
+of 2^−8 (205, −102, 29 and −4, which sum to one half). The interpolation
+error stays below 0.6 % up to 0.156 fs (2 GHz at 12.8 GS/s), where the mean
+of the two nearest neighbors would be 44 % off.
 
 τ_m is the skew of the channel of sample *m* in the generation of the frame
-that holds *m*. The first pass is held in 18 bits and never overflows. The
-second pass takes the derivative of the once-corrected stream, which removes
-the images that the skewed neighbors put into the derivative. With skews
-alternating between +4 and −4 ps on half of the channels and exact skew
-coefficients, a single pass leaves an interleaving spur near −56 dBFS for a
-tone at 1.8 GHz, and two passes about −70 dBFS. The residual of two passes is
+that holds *m*. The channel of a sample is taken from the lane map of its
+frame, and the exclusion mask is ``excluded_i`` registered once in the skew
+unit, so a frame presented at the converter port in cycle *c* is filled with
+the mask that ``excluded_i`` holds in cycle *c* + 9. A window in which the
+mask changes is already invalid (reason 5), so the mask needs no token. The
+second pass differentiates *z1*, which never holds the excluded sample. The
+excluded channel itself leaves as its filled value corrected by the second
+pass (*x*), which enters no estimate and needs no base register of its own.
+
+The first pass is held in 18 bits and never overflows, because *w* stays in
+the sample range. The second pass takes the derivative of the once-corrected
+stream, which removes the images that the skewed neighbors put into the
+derivative. With skews alternating between +4 and −4 ps on half of the
+channels and exact skew coefficients, a single pass leaves an interleaving
+spur near −56 dBFS for a tone at 1.8 GHz, and two passes about −70 dBFS. The residual of two passes is
 the second-order term τ²ω²/2, a gain error that grows with frequency. The gain
 loop absorbs it at the frequency it adapts on, and with fixed coefficients it
 limits the spurs that some skew patterns reach near 1.8 GHz.
@@ -339,7 +361,12 @@ A pass takes nine cycles. The arithmetic needs fewer, and the spare cycles
 shorten the longest paths at the slow corner. The tap differences are
 registered ahead of the carry-save tree, because the valid gate, the
 differences and the tree in one cycle are the latest path of the datapath in
-synthesis. Saturation has a cycle of its own after the subtraction.
+synthesis. Saturation has a cycle of its own after the subtraction. The fill
+of excluded samples uses the two registers that have no other logic ahead
+of them. The weighted sums over the previous and the current frame are
+formed ahead of the look-ahead register, and the terms of the next frame,
+the rounding, the saturation and the select ahead of the current-frame
+register.
 
 .. list-table::
    :header-rows: 1
@@ -349,10 +376,11 @@ synthesis. Saturation has a cycle of its own after the subtraction.
      - Logic ahead of the register
    * - 0
      - look-ahead frame
-     - none
+     - first pass only: fill sums over the previous and current frame
    * - 1
      - current frame, last seven samples of the previous frame
-     - none
+     - first pass only: fill terms of the next frame, ``rnd``, ``sat16``,
+       select of *w*
    * - 2
      - tap differences
      - zero for samples of frames that are not valid, u[m+k] − u[m−k]
@@ -448,6 +476,10 @@ testbench in the datapath tests.
      - in
      - logic
      - clear the over-range counters
+   * - ``excluded_i``
+     - in
+     - ``logic [M]``
+     - channels excluded by the health unit, bit c is channel c
    * - ``stuck_o``
      - out
      - ``logic [L]``

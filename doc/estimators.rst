@@ -428,8 +428,15 @@ Without the double link, forcing the remaining gaps to zero mean is wrong. A
 stuck channel 5 between channel 4 at +4 ps and channel 6 at −4 ps leaves
 gaps that sum to +8 ps, and the loop settles on a ramp from −4 ps to +4 ps
 across the healthy channels, which the metric cannot see because every
-remaining gap is then equal. With the double link the same case converges to
-0.02 ps RMS.
+remaining gap is then equal. With the double link the same case converges
+in six windows of W = 12 under 24 tones between 108 MHz and 1.8 GHz. The
+included channels end 0.017 ps RMS from the plant when the solver's
+committed skews are subtracted from the plant directly
+(``test_double_link_converges_without_ramp``), and 0.024 ps RMS when the
+datapath corrects the samples (``test_double_link_through_datapath_correction``),
+both in the model's tests (``make model-test``). The second figure relies on
+the fill of excluded samples in the skew unit. Without it the neighbors'
+derivatives read the stuck code, and the same run ends 2.4 ps RMS away.
 
 Gating
 ~~~~~~

@@ -17,6 +17,8 @@ module sco_datapath
     input  logic                                          overrange_clear_i,
     output logic          [   NUM_LANES-1:0]              stuck_o,
     output logic          [   NUM_LANES-1:0][COUNT_W-1:0] overrange_count_o,
+    // exclusion mask of the health unit
+    input  logic          [NUM_CHANNELS-1:0]              excluded_i,
     // taps
     output code_frame_t                                   code_frame_o,
     output logic          [NUM_CHANNELS-1:0]              parity_chan_o,
@@ -84,12 +86,13 @@ module sco_datapath
   );
 
   sco_skew u_skew (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .frame_i (gain_frame),
-      .coef_i  (pending_i.coef),
-      .bypass_i(pending_i.bypass.skew),
-      .frame_o (sample_frame_o)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .frame_i   (gain_frame),
+      .coef_i    (pending_i.coef),
+      .bypass_i  (pending_i.bypass.skew),
+      .excluded_i(excluded_i),
+      .frame_o   (sample_frame_o)
   );
 
   sco_egress u_egress (

@@ -4,22 +4,26 @@ module sco_skew
   import sco_pkg::*;
   import sco_skew_pkg::*;
 (
-    input  logic          clk_i,
+    input  logic                             clk_i,
     // assertions sample the reset synchronously in their disable condition
     // verilator lint_off SYNCASYNCNET
-    input  logic          rst_ni,
+    input  logic                             rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  sample_frame_t frame_i,
+    input  sample_frame_t                    frame_i,
     // offset and gain of the bank belong to sco_ogain
     // verilator lint_off UNUSEDSIGNAL
-    input  coef_bank_t    coef_i,
+    input  coef_bank_t                       coef_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          bypass_i,
-    output sample_frame_t frame_o
+    input  logic                             bypass_i,
+    input  logic          [NUM_CHANNELS-1:0] excluded_i,
+    output sample_frame_t                    frame_o
 );
 
   skew_t [NUM_CHANNELS-1:0] pending_skew;
   sample_t sample[NUM_LANES];
+  logic [NUM_CHANNELS-1:0] excluded_q;
+  logic [NUM_LANES-1:0] lane_excluded;
+  logic [NUM_LANES-1:0] pass_excluded_q[PASS_LATENCY];
 
   frame_ctl_t first_ctl;
   logic signed [PASS_W-1:0] first_data[NUM_LANES];
@@ -42,18 +46,43 @@ module sco_skew
     end
   end
 
+  // exclusion mask, applied from the cycle after it is seen
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excluded_q <= '0;
+    end else begin
+      excluded_q <= excluded_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      lane_excluded[lane] = excluded_q[frame_i.ctl.chan[lane]];
+    end
+  end
+
+  // the second pass fills the same samples as the first
+  always_ff @(posedge clk_i) begin
+    pass_excluded_q[0] <= lane_excluded;
+    for (int unsigned stage = 1; stage < PASS_LATENCY; stage++) begin
+      pass_excluded_q[stage] <= pass_excluded_q[stage-1];
+    end
+  end
+
   // first pass on the input samples
   sco_skew_pass #(
       .DATA_RANGE(FIRST_RANGE),
-      .OUT_W     (PASS_W)
+      .OUT_W     (PASS_W),
+      .FILL_BASE (1'b1)
   ) u_first (
-      .clk_i (clk_i),
+      .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .ctl_i (frame_i.ctl),
+      .ctl_i(frame_i.ctl),
       .data_i(sample),
       .base_i(sample),
+      .excluded_i(lane_excluded),
       .skew_i(pending_skew),
-      .ctl_o (first_ctl),
+      .ctl_o(first_ctl),
       .data_o(first_data),
       .base_o(first_base)
   );
@@ -61,15 +90,17 @@ module sco_skew
   // second pass on the once-corrected stream
   sco_skew_pass #(
       .DATA_RANGE(SECOND_RANGE),
-      .OUT_W     (SAMPLE_W)
+      .OUT_W     (SAMPLE_W),
+      .FILL_BASE (1'b0)
   ) u_second (
-      .clk_i (clk_i),
+      .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .ctl_i (first_ctl),
+      .ctl_i(first_ctl),
       .data_i(first_data),
       .base_i(first_base),
+      .excluded_i(pass_excluded_q[PASS_LATENCY-1]),
       .skew_i(pending_skew),
-      .ctl_o (second_ctl),
+      .ctl_o(second_ctl),
       .data_o(second_data),
       .base_o(second_base_unused)
   );
@@ -103,5 +134,6 @@ module sco_skew
   `SCO_ASSERT_KNOWN(valid_known, frame_o.ctl.valid)
   `SCO_ASSERT(sample_known, frame_o.ctl.valid |-> !$isunknown(frame_o.sample))
   `SCO_COVER(bypass_token, frame_i.ctl.token && bypass_i)
+  `SCO_COVER(excluded_changed, frame_i.ctl.valid && excluded_q != $past(excluded_q))
 
 endmodule

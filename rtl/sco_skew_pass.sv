@@ -7,6 +7,7 @@ module sco_skew_pass
 #(
     parameter range_t DATA_RANGE = FIRST_RANGE,
     parameter int unsigned OUT_W = PASS_W,
+    parameter bit FILL_BASE = 1'b0,
     localparam int unsigned DATA_W = signed_width(DATA_RANGE)
 ) (
     input  logic                           clk_i,
@@ -15,12 +16,13 @@ module sco_skew_pass
     input  logic                           rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  frame_ctl_t                     ctl_i,
-    input  logic signed [      DATA_W-1:0] data_i[NUM_LANES],
-    input  sample_t                        base_i[NUM_LANES],
+    input  logic signed [      DATA_W-1:0] data_i    [NUM_LANES],
+    input  sample_t                        base_i    [NUM_LANES],
+    input  logic        [   NUM_LANES-1:0] excluded_i,
     input  skew_t       [NUM_CHANNELS-1:0] skew_i,
     output frame_ctl_t                     ctl_o,
-    output logic signed [       OUT_W-1:0] data_o[NUM_LANES],
-    output sample_t                        base_o[NUM_LANES]
+    output logic signed [       OUT_W-1:0] data_o    [NUM_LANES],
+    output sample_t                        base_o    [NUM_LANES]
 );
 
   // stages
@@ -48,6 +50,7 @@ module sco_skew_pass
   localparam int unsigned CORR_W = signed_width(corr_range(DATA_RANGE));
   localparam int unsigned RESULT_W = signed_width(result_range(DATA_RANGE));
   localparam int unsigned DIFFERENCE_W = (OUT_W > RESULT_W) ? OUT_W : RESULT_W;
+  localparam int unsigned FILL_W = DATA_W + 12;
 
   typedef logic signed [DATA_W-1:0] data_t;
 
@@ -58,6 +61,9 @@ module sco_skew_pass
   localparam logic signed [PRODUCT_W-1:0] PRODUCT_HALF = PRODUCT_W'(1) <<< (CORR_SHIFT - 1);
   localparam logic signed [DIFFERENCE_W-1:0] OUT_MAX = DIFFERENCE_W'((longint'(1) <<< (OUT_W - 1)) - 1);
   localparam logic signed [DIFFERENCE_W-1:0] OUT_MIN = DIFFERENCE_W'(-(longint'(1) <<< (OUT_W - 1)));
+  localparam logic signed [FILL_W-1:0] FILL_HALF = FILL_W'(1) <<< (FILL_SHIFT - 1);
+  localparam logic signed [FILL_W-1:0] FILL_MAX = FILL_W'(DATA_RANGE.hi);
+  localparam logic signed [FILL_W-1:0] FILL_MIN = FILL_W'(DATA_RANGE.lo);
 
   // control
   logic [PASS_LATENCY-1:0] valid_q;
@@ -72,6 +78,8 @@ module sco_skew_pass
   // window
   data_t ahead_q[NUM_LANES];
   data_t current_q[NUM_LANES];
+  data_t current_d[NUM_LANES];
+  sample_t current_base[NUM_LANES];
   data_t tail_q[TAPS];
   data_t window[NUM_LANES + 2 * TAPS];
 
@@ -118,7 +126,9 @@ module sco_skew_pass
   always_ff @(posedge clk_i) begin
     ctl_q[0]  <= ctl_i;
     base_q[0] <= base_i;
-    for (int unsigned stage = 1; stage < PASS_LATENCY; stage++) begin
+    ctl_q[1]  <= ctl_q[0];
+    base_q[1] <= current_base;
+    for (int unsigned stage = 2; stage < PASS_LATENCY; stage++) begin
       ctl_q[stage]  <= ctl_q[stage-1];
       base_q[stage] <= base_q[stage-1];
     end
@@ -126,21 +136,115 @@ module sco_skew_pass
 
   assign base_o = base_q[PASS_LATENCY-1];
 
+  // Samples of an excluded channel are replaced by an interpolation of their
+  // eight nearest neighbors in the stream. With FILL_BASE the replaced value
+  // is the base of the pass as well. The weights of the previous and the
+  // current frame are summed ahead of the look-ahead register, and those of
+  // the next frame one cycle later.
+  logic [NUM_LANES-1:0] excluded_q;
+  data_t near_window[FILL_TAPS + NUM_LANES];
+  data_t next_window[FILL_TAPS];
+  logic signed [FILL_W-1:0] partial_d[NUM_LANES];
+  logic signed [FILL_W-1:0] partial_q[NUM_LANES];
+
+  // neighbors in other frames, zero from frames that are not valid
+  always_comb begin
+    for (int unsigned tap = 0; tap < FILL_TAPS; tap++) begin
+      near_window[tap] = valid_q[STAGE_AHEAD] ? ahead_q[NUM_LANES-FILL_TAPS+tap] : data_t'(0);
+      next_window[tap] = ctl_i.valid ? data_i[tap] : data_t'(0);
+    end
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      near_window[FILL_TAPS+lane] = data_i[lane];
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_fill_lane
+    logic signed [FILL_W-1:0] near[FILL_TAPS];
+    logic signed [FILL_W-1:0] far[FILL_TAPS];
+    logic signed [FILL_W-1:0] partial;
+    logic signed [FILL_W-1:0] total;
+    logic signed [FILL_W-1:0] scaled;
+
+    for (genvar tap = 0; tap < FILL_TAPS; tap++) begin : g_tap
+      localparam int unsigned AFTER = lane + tap + 1;
+      localparam logic signed [FILL_W-1:0] WEIGHT = FILL_W'(FILL_WEIGHT[tap]);
+      logic signed [FILL_W-1:0] earlier;
+
+      assign earlier = FILL_W'(near_window[FILL_TAPS+lane-tap-1]);
+      if (AFTER < NUM_LANES) begin : g_inside
+        assign near[tap] = WEIGHT * (earlier + FILL_W'(data_i[AFTER]));
+        assign far[tap]  = '0;
+      end else begin : g_next
+        assign near[tap] = WEIGHT * earlier;
+        assign far[tap]  = WEIGHT * FILL_W'(next_window[AFTER-NUM_LANES]);
+      end
+    end
+
+    // previous and current frame
+    always_comb begin
+      partial = FILL_HALF;
+      for (int unsigned tap = 0; tap < FILL_TAPS; tap++) begin
+        partial = partial + near[tap];
+      end
+    end
+    assign partial_d[lane] = partial;
+
+    // next frame, round and saturate
+    always_comb begin
+      total = partial_q[lane];
+      for (int unsigned tap = 0; tap < FILL_TAPS; tap++) begin
+        total = total + far[tap];
+      end
+    end
+    assign scaled = total >>> FILL_SHIFT;
+
+    always_comb begin
+      if (!excluded_q[lane]) begin
+        current_d[lane] = ahead_q[lane];
+      end else if (scaled > FILL_MAX) begin
+        current_d[lane] = data_t'(FILL_MAX);
+      end else if (scaled < FILL_MIN) begin
+        current_d[lane] = data_t'(FILL_MIN);
+      end else begin
+        current_d[lane] = data_t'(scaled);
+      end
+    end
+    if (FILL_BASE) begin : g_base
+      assign current_base[lane] = sample_t'(current_d[lane]);
+    end else begin : g_keep_base
+      assign current_base[lane] = base_q[0][lane];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    excluded_q <= excluded_i;
+    partial_q  <= partial_d;
+  end
+
+  if (FILL_BASE && DATA_W != SAMPLE_W) begin : g_fill_width_check
+    $error("a filled pass must take samples as its data and base");
+  end
+
+  `SCO_COVER(fill_valid, valid_q[STAGE_AHEAD] && |excluded_q)
+  `SCO_COVER(fill_edge, valid_q[STAGE_AHEAD] && (excluded_q[0] || excluded_q[NUM_LANES-1]))
+
   // window registers
   always_ff @(posedge clk_i) begin
     ahead_q   <= data_i;
-    current_q <= ahead_q;
+    current_q <= current_d;
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
       tail_q[tap] <= current_q[NUM_LANES-TAPS+tap];
     end
   end
 
   // Samples of a frame that is not valid read as zero. The gate uses the
-  // reset valid bits because the data registers are not reset.
+  // reset valid bits because the data registers are not reset. The look-ahead
+  // samples are read filled, ahead of the current-frame register. Their fill
+  // has no terms of the next frame, so no adder lies on this path.
   always_comb begin
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
       window[tap] = tail_valid_q ? tail_q[tap] : data_t'(0);
-      window[TAPS+NUM_LANES+tap] = valid_q[STAGE_AHEAD] ? ahead_q[tap] : data_t'(0);
+      window[TAPS+NUM_LANES+tap] = valid_q[STAGE_AHEAD] ? current_d[tap] : data_t'(0);
     end
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       window[TAPS+lane] = valid_q[STAGE_WINDOW] ? current_q[lane] : data_t'(0);

@@ -13,6 +13,12 @@ package sco_skew_pkg;
   localparam int unsigned DERIV_SHIFT = 10;
   localparam int unsigned CORR_SHIFT = TAP_FRAC + SKEW_FRAC - DERIV_SHIFT;
 
+  // midpoint interpolation of an excluded sample from its eight nearest
+  // neighbors, Lagrange weights of degree seven in units of 2^-8
+  localparam int unsigned FILL_TAPS = 4;
+  localparam int unsigned FILL_SHIFT = 8;
+  localparam int FILL_WEIGHT[FILL_TAPS] = '{205, -102, 29, -4};
+
   localparam range_t SAMPLE_RANGE = '{
       lo: -(longint'(1) <<< (SAMPLE_W - 1)),
       hi: (longint'(1) <<< (SAMPLE_W - 1)) - 1

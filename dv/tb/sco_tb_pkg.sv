@@ -58,7 +58,8 @@ package sco_tb_pkg;
     COMMAND_RESET,
     COMMAND_APB,
     COMMAND_STUCK,
-    COMMAND_OCLEAR
+    COMMAND_OCLEAR,
+    COMMAND_EXCLUDE
   } command_e;
 
   // one stim.txt line
@@ -84,6 +85,7 @@ package sco_tb_pkg;
     logic [APB_DATA_W-1:0] apb_data;
     logic         error;
     logic [RUN_W-1:0] threshold;
+    logic [NUM_CHANNELS-1:0] excluded;
   endclass
 
   // expected output of one frame line
@@ -408,6 +410,14 @@ package sco_tb_pkg;
           command.kind = COMMAND_OCLEAR;
           if (count != 0) begin
             reason = "bad oclear line";
+          end
+        end
+        "exclude": begin
+          command.kind = COMMAND_EXCLUDE;
+          if (count != 1 || !hex_fields(tokens, 1, 1, NUM_CHANNELS, value)) begin
+            reason = "bad exclude line";
+          end else begin
+            command.excluded = value[0][NUM_CHANNELS-1:0];
           end
         end
         "apb": begin
@@ -1115,6 +1125,7 @@ package sco_tb_pkg;
     logic              lock;
     logic              clear;
     logic [RUN_W-1:0]  threshold;
+    logic [NUM_CHANNELS-1:0] excluded;
     logic              overrange_clear;
     generation_t       pending;
     lanemap_t          lanemap;
@@ -1143,6 +1154,7 @@ package sco_tb_pkg;
       ready = 1'b1;
       lock = 1'b0;
       threshold = '0;
+      excluded = '0;
       overrange_clear = 1'b0;
       pending = generation_reset();
       lanemap = lanemap_identity();
@@ -1172,7 +1184,7 @@ package sco_tb_pkg;
     function bit allowed(sco_command command);
       if (!datapath && command.kind inside {COMMAND_GEN, COMMAND_TWRITE, COMMAND_TREAD,
           COMMAND_TCLEAR, COMMAND_TVERIFY, COMMAND_TLOCK, COMMAND_FLIP, COMMAND_STUCK,
-          COMMAND_OCLEAR}) begin
+          COMMAND_OCLEAR, COMMAND_EXCLUDE}) begin
         reader.bad_line("stim.txt", command.line, "line only valid in datapath vectors");
         return 1'b0;
       end
@@ -1309,6 +1321,9 @@ package sco_tb_pkg;
         end
         COMMAND_OCLEAR: begin
           overrange_clear = 1'b1;
+        end
+        COMMAND_EXCLUDE: begin
+          excluded = command.excluded;
         end
         COMMAND_APB: begin
           apb.push(command);

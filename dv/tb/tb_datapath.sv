@@ -21,6 +21,7 @@ module tb_datapath;
   generation_t                         pending;
   logic [RUN_W-1:0]                    stuck_threshold;
   logic                                overrange_clear;
+  logic [NUM_CHANNELS-1:0]             excluded;
   logic [NUM_LANES-1:0]                stuck;
   logic [NUM_LANES-1:0][COUNT_W-1:0]   overrange_count;
   code_frame_t                         code_frame;
@@ -70,6 +71,7 @@ module tb_datapath;
     .overrange_clear_i(overrange_clear),
     .stuck_o          (stuck),
     .overrange_count_o(overrange_count),
+    .excluded_i       (excluded),
     .code_frame_o     (code_frame),
     .parity_chan_o    (parity_chan),
     .sample_frame_o   (sample_frame),
@@ -189,6 +191,7 @@ module tb_datapath;
       spare_clear = bench.clear;
       stuck_threshold = bench.threshold;
       overrange_clear = bench.overrange_clear;
+      excluded = bench.excluded;
       bench.spare.drive(bench.port_enable(), tbl_req, verify_start);
       if (bench.reset_start) begin
         code_due.delete();

@@ -1,9 +1,15 @@
 import numpy as np
 
-from .build import DERIVATIVE_SHIFT, FRAC_BITS, PASS_BITS, SKEW_SHIFT, TAPS
-from .fixed import fits, rnd, sat16
+from .build import DERIVATIVE_SHIFT, FRAC_BITS, PASS_BITS, SAMPLE_BITS, SKEW_BITS, SKEW_SHIFT, TAPS
+from .fixed import SAMPLE_MAX, SAMPLE_MIN, fits, rnd, sat16
 
 REACH = len(TAPS)
+# a frame driven in cycle c is filled with the exclusion mask of cycle c + 9, one cycle before it
+# enters the skew unit
+MASK_LEAD = 9
+# Lagrange midpoint weights of degree seven, 2^-8
+FILL_WEIGHTS = (205, -102, 29, -4)
+FILL_SHIFT = 8
 
 
 def fine_samples(build, codes, delta):
@@ -29,7 +35,30 @@ def skew_term(tau, stream):
     return rnd(tau * rnd(derivative(stream), DERIVATIVE_SHIFT), SKEW_SHIFT)
 
 
-def skew_correct(y, valid, tau):
+def pass_range():
+    # bounds of the first pass result, as the skew unit's package derives them
+    magnitude = sum(abs(tap) for tap in TAPS) * ((1 << SAMPLE_BITS) - 1)
+    deriv_lo = (-magnitude + (1 << (DERIVATIVE_SHIFT - 1))) >> DERIVATIVE_SHIFT
+    deriv_hi = (magnitude + (1 << (DERIVATIVE_SHIFT - 1))) >> DERIVATIVE_SHIFT
+    skew_lo, skew_hi = -(1 << (SKEW_BITS - 1)), (1 << (SKEW_BITS - 1)) - 1
+    corners = [a * b for a in (skew_lo, skew_hi) for b in (deriv_lo, deriv_hi)]
+    half = 1 << (SKEW_SHIFT - 1)
+    corr_lo, corr_hi = (min(corners) + half) >> SKEW_SHIFT, (max(corners) + half) >> SKEW_SHIFT
+    return SAMPLE_MIN - corr_hi, SAMPLE_MAX - corr_lo
+
+
+def fill_excluded(v, filled, low=SAMPLE_MIN, high=SAMPLE_MAX):
+    # an excluded sample takes an interpolation of its eight nearest neighbors
+    reach = len(FILL_WEIGHTS)
+    padded = np.concatenate([np.zeros(reach, np.int64), v, np.zeros(reach, np.int64)])
+    count = len(v)
+    total = np.zeros(count, dtype=np.int64)
+    for k, weight in enumerate(FILL_WEIGHTS, start=1):
+        total += weight * (padded[reach + k:reach + k + count] + padded[reach - k:reach - k + count])
+    return np.where(filled, np.clip(rnd(total, FILL_SHIFT), low, high), v)
+
+
+def skew_correct(y, valid, tau, excluded=None):
     # nothing before or after the run of frames is valid
     lanes = y.shape[1]
     sample_valid = np.repeat(np.asarray(valid, dtype=bool), lanes)
@@ -37,12 +66,22 @@ def skew_correct(y, valid, tau):
     tau = tau.ravel()
 
     v = np.where(sample_valid, y, 0)
+    base = y
+    if excluded is not None:
+        filled = sample_valid & np.asarray(excluded, dtype=bool).ravel()
+        v = fill_excluded(v, filled)
+        base = np.where(filled, v, y)
     first = np.where(sample_valid, v - skew_term(tau, v), 0)
     if not fits(first, PASS_BITS):
         raise ArithmeticError("first skew pass left its 18-bit range")
 
-    second = sat16(y - skew_term(tau, first))
+    if excluded is not None:
+        first = fill_excluded(first, filled, *PASS_RANGE)
+    second = sat16(base - skew_term(tau, first))
     return second.reshape(-1, lanes)
+
+
+PASS_RANGE = pass_range()
 
 
 def tuser_word(overrange, parity_error):

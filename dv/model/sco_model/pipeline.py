@@ -1,9 +1,12 @@
+from dataclasses import dataclass
+
 import numpy as np
 
 from .build import INGRESS_LATENCY, LATENCY
-from .datapath import (RUN_MAX, IngressCounters, fine_samples, offset_gain, skew_correct, stuck_lanes,
-                       tuser_word)
+from .datapath import (MASK_LEAD, RUN_MAX, IngressCounters, fine_samples, offset_gain, skew_correct,
+                       stuck_lanes, tuser_word)
 from .generation import GenerationSchedule, StimulusError
+from .regs import RegisterModel
 from .stimulus import (Apb, Comment, Expected, ExpectedCounters, Flip, Frame, Gen, OverrangeClear, Ready,
                        Reset, StuckThreshold, TableClear, TableLock, TableRead, TableVerify, TableWrite)
 from .tables import TablePool
@@ -14,8 +17,17 @@ FLIP_GUARD = 8
 DRAIN = 40
 SYNC_CYCLES = 2
 
-DATAPATH_ONLY = (Gen, TableWrite, TableRead, TableClear, TableVerify, TableLock, Flip, StuckThreshold,
-                 OverrangeClear)
+
+@dataclass
+class Exclude:
+    mask: int
+
+    def line(self, build):
+        return f"exclude {self.mask:0{(build.channels + 3) // 4}x}"
+
+
+DATAPATH_ONLY = (Gen, Exclude, TableWrite, TableRead, TableClear, TableVerify, TableLock, Flip,
+                 StuckThreshold, OverrangeClear)
 TABLE_REQUESTS = (TableWrite, TableRead, TableClear, TableVerify)
 
 
@@ -29,6 +41,7 @@ class Pipeline:
         self.tables = TablePool(build)
         self.ingress = IngressCounters(build, stuck_threshold)
         self.threshold_changes = [(0, stuck_threshold)]
+        self.mask_changes = [(0, 0)]
         self.clear_next = False
         self.clear_cycles = set()
         self.reset_windows = []
@@ -49,6 +62,7 @@ class Pipeline:
         self.segments = []
         self.segment_start = 0
         self.flips = []
+        self.registers = None
 
     def run(self, commands):
         for command in commands:
@@ -83,14 +97,25 @@ class Pipeline:
             self.threshold_changes.append((self.cycle, command.threshold))
         elif isinstance(command, OverrangeClear):
             self.clear_next = True
+        elif isinstance(command, Exclude):
+            if not 0 <= command.mask < 1 << self.build.channels:
+                raise StimulusError(f"exclusion mask {command.mask:x} out of range")
+            self.mask_changes.append((self.cycle, command.mask))
         elif isinstance(command, Reset):
             self._reset(command.cycles)
         elif isinstance(command, Apb):
+            outcome = self._registers().access(command.write, command.address, command.data)
             if not command.write:
-                command.data = 0
-            command.error = True
+                command.data = outcome.data
+            command.error = outcome.error
         elif not isinstance(command, Comment):
             raise TypeError(f"unknown command {command!r}")
+
+    def _registers(self):
+        # the register file at its reset state, for the accesses of datapath scenarios at the top
+        if self.registers is None:
+            self.registers = RegisterModel(self.build)
+        return self.registers
 
     def _frame(self, frame):
         if self.level == "top" and frame.token:
@@ -121,6 +146,8 @@ class Pipeline:
         self.frame_cycle.append(self.cycle)
         self.frame_ready.append(bool(self.ready))
         self.cycle += 1
+        if self.registers is not None:
+            self.registers.advance()
 
     def _guard(self, cycle, message):
         if cycle is not None and abs(self.cycle - cycle) <= TABLE_GUARD:
@@ -171,8 +198,10 @@ class Pipeline:
         offset, gain = generation.lane_offset_gain(build)
         y = offset_gain(build, fine_samples(build, codes, delta), offset, gain)
         tau = np.broadcast_to(generation.lane_skew(build), codes.shape)
+        channels = np.broadcast_to(generation.lane_channels(build), codes.shape)
         self.chunks.append({"first": first, "y": y, "tau": tau, "parity_error": parity_error,
-                            "tables": lane_tables, "enabled": lane_enabled, "codes": codes})
+                            "tables": lane_tables, "enabled": lane_enabled, "codes": codes,
+                            "channels": channels})
         self.chunk_start = last
 
     def _reset(self, cycles):
@@ -187,6 +216,7 @@ class Pipeline:
         self.clear_next = False
         self.spare_token_cycle = None
         self.request_cycle = None
+        self.registers = None
         self.reset_windows.append((self.cycle, self.cycle + cycles + SYNC_CYCLES))
         self.cycle += cycles + SYNC_CYCLES
 
@@ -200,7 +230,17 @@ class Pipeline:
         valid = np.array([frame.valid for frame in self.frames[begin:end]], dtype=bool)
         y = np.concatenate([chunk["y"] for chunk in self.chunks])[begin:end]
         tau = np.concatenate([chunk["tau"] for chunk in self.chunks])[begin:end]
-        return skew_correct(y, valid, tau)[first - begin:last - begin]
+        excluded = self._excluded()[begin:end]
+        return skew_correct(y, valid, tau, excluded)[first - begin:last - begin]
+
+    def _excluded(self):
+        # the mask held by the exclusion input when each frame enters the skew unit
+        cycles = np.array(self.frame_cycle, dtype=np.int64) + MASK_LEAD
+        change_cycles = np.array([cycle for cycle, _ in self.mask_changes], dtype=np.int64)
+        change_masks = np.array([mask for _, mask in self.mask_changes], dtype=np.int64)
+        masks = change_masks[np.searchsorted(change_cycles, cycles, side="right") - 1]
+        channels = np.concatenate([chunk["channels"] for chunk in self.chunks])[:len(cycles)]
+        return ((masks[:, None] >> channels) & 1).astype(bool)
 
     def finish(self):
         self._flush()
@@ -217,13 +257,15 @@ class Pipeline:
         y = np.concatenate([chunk["y"] for chunk in self.chunks])
         tau = np.concatenate([chunk["tau"] for chunk in self.chunks])
         parity_error = np.concatenate([chunk["parity_error"] for chunk in self.chunks])
+        excluded = self._excluded()
         self._check_flips(frame_valid)
 
         z = np.zeros((count, lanes), dtype=np.int64)
         out_valid = frame_valid.copy()
         for first, last, reset_ended in self.segments:
             if last > first:
-                z[first:last] = skew_correct(y[first:last], frame_valid[first:last], tau[first:last])
+                z[first:last] = skew_correct(y[first:last], frame_valid[first:last], tau[first:last],
+                                             excluded[first:last])
             if reset_ended:
                 out_valid[max(first, last - LATENCY):last] = False
 
