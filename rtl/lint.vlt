@@ -19,3 +19,22 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_coef.sv" -match "*'period_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_coef.sv" -match "*'cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_coef.sv" -match "*'ctrl_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_coef.sv" -match "*'verdict_i'*"
+// the table loop reads the decision points, its own fields of the configuration, the decision
+// events, the spare state and the end of a run
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_tloop.sv" -match "*'period_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_tloop.sv" -match "*'cfg_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_tloop.sv" -match "*'event_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_tloop.sv" -match "*'spare_status_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_tloop.sv" -match "*'run_i'*"
+// the distinct total comes from lane RAM 0 alone, so the first-count flags of the others are left
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_hist.sv" -match "*'ram_first'*"
+// the register file shows a few fields of each core record
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_regs_file.sv" -match "*'status_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_regs_file.sv" -match "*'generation_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_regs_file.sv" -match "*'spare_status_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_regs_file.sv" -match "*'hist_run_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_regs_events.sv" -match "*'verdict_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_regs_events.sv" -match "*'event_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_regs_events.sv" -match "*'hist_run_i'*"
+// the table program takes its channel from the table loop's own records
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sco_solver.sv" -match "*'table_job_i'*"

@@ -34,7 +34,10 @@ module sco_coef
     output coef_event_t                    event_o,
     output logic                           check_pending_o,
     output logic                           token_flight_o,
-    output logic                           token_wait_o
+    output logic                           token_wait_o,
+    output logic                           sw_commit_o,
+    output logic                           swap_confirm_o,
+    output chan_t                          swap_chan_o
 );
 
   localparam int unsigned FLIGHT_W = $clog2(SW_TOKEN_GUARD + 1);
@@ -75,6 +78,9 @@ module sco_coef
   logic                             cancel_q;
   logic                             decided_q;
   coef_event_t                      event_q;
+  logic                             sw_commit_q;
+  logic                             swap_confirm_q;
+  chan_t                            swap_chan_q;
 
   // period points
   logic                             in_solve;
@@ -312,6 +318,8 @@ module sco_coef
   logic                             token_d;
   logic                             base_valid_d;
   coef_event_t                      event_d;
+  logic                             swap_confirm_d;
+  chan_t                            swap_chan_d;
 
   always_comb begin
     logic rollback;
@@ -334,6 +342,8 @@ module sco_coef
     token_d        = 1'b0;
     base_valid_d   = base_valid_q && !token_q;
     event_d        = '0;
+    swap_confirm_d = 1'b0;
+    swap_chan_d    = check_q.chan;
     rollback       = 1'b0;
     retire         = 1'b0;
     confirm        = 1'b0;
@@ -387,6 +397,7 @@ module sco_coef
         check_d         = '0;
         rollbacks_d     = '0;
         swap_lock_d     = 1'b0;
+        swap_confirm_d  = check_q.table_swap;
         if (check_q.solver) begin
           for (int kind = 0; kind < NUM_COEF_KINDS; kind++) begin
             if (check_q.changed[kind] && acq_q[kind] != acq_t'(ACQ_MAX)) begin
@@ -488,10 +499,12 @@ module sco_coef
         gen_d.lanemap = sw_req_i.map;
       end
       if (commit_waiting) begin
-        gen_d.coef = limited_bank(gen_q.coef, limit_fit, limit_result);
+        gen_d.coef   = limited_bank(gen_q.coef, limit_fit, limit_result);
+        last_table_d = 1'b0;
       end
       if (spare_waiting) begin
         gen_d.tblmap = swap_map(gen_q.tblmap, sw_req_i.spare_chan);
+        last_table_d = 1'b1;
       end
       base_valid_d = 1'b0;
 
@@ -515,6 +528,8 @@ module sco_coef
           rollbacks_d     = '0;
           swap_lock_d     = 1'b0;
           hold_load       = spare_waiting;
+          swap_confirm_d  = spare_waiting;
+          swap_chan_d     = sw_req_i.spare_chan;
         end
       end
     end
@@ -554,6 +569,9 @@ module sco_coef
       cancel_q       <= 1'b0;
       decided_q      <= 1'b0;
       event_q        <= '0;
+      sw_commit_q    <= 1'b0;
+      swap_confirm_q <= 1'b0;
+      swap_chan_q    <= '0;
       sw_state_q     <= SW_IDLE;
       solver_pass_q  <= 1'b0;
       solver_valid_q <= 1'b0;
@@ -572,6 +590,9 @@ module sco_coef
       base_valid_q   <= base_valid_d;
       event_q        <= event_d;
       taken_q        <= sw_issue && !decide;
+      sw_commit_q    <= sw_issue && !decide && (commit_waiting || spare_waiting);
+      swap_confirm_q <= swap_confirm_d;
+      swap_chan_q    <= swap_chan_d;
       cancel_q       <= cancel_now;
       decided_q      <= period_i.decision;
       running_q      <= running_i;
@@ -663,6 +684,9 @@ module sco_coef
   assign check_pending_o = check_q.pending;
   assign token_flight_o  = token_q || flight_q != '0;
   assign token_wait_o    = sw_change;
+  assign sw_commit_o     = sw_commit_q;
+  assign swap_confirm_o  = swap_confirm_q;
+  assign swap_chan_o     = swap_chan_q;
 
   `SCO_ASSERT(token_spacing_a, token_q |-> flight_q == '0)
   `SCO_ASSERT(pending_stable_a, !token_q && token_flight_o |-> $stable(gen_q))

@@ -33,8 +33,24 @@ rtl/sco_coef_limits.sv
 rtl/sco_coef_metric.sv
 rtl/sco_coef.sv
 rtl/sco_coef_checks.sv
+rtl/sco_health_fault.sv
+rtl/sco_health_sum.sv
+rtl/sco_health_band.sv
+rtl/sco_health_dead.sv
 rtl/sco_health_verdict.sv
 rtl/sco_health_log.sv
+rtl/sco_health_fifo.sv
 rtl/sco_health.sv
+rtl/sco_hist_ram.sv
+rtl/sco_hist.sv
+rtl/sco_tloop.sv
 rtl/sco_core.sv
+rtl/sco_regs_pkg.sv
+rtl/sco_regs_apb.sv
+rtl/sco_regs_config.sv
+rtl/sco_regs_requests.sv
+rtl/sco_regs_file.sv
+rtl/sco_regs_events.sv
+rtl/sco_regs_ports.sv
+rtl/sco_regs.sv
 rtl/sco_top.sv

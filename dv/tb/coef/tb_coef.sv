@@ -90,6 +90,8 @@ module tb_coef;
 
   // period sequencer, checked on its own
   logic     tap_valid_i;
+  logic     ahead_valid_i;
+  logic     [HIST_LEAD-1:0] ahead_pipe;
   cal_cfg_t seq_cfg_i;
   cal_cfg_t seq_cfg_o;
   period_t  seq_period_o;
@@ -98,9 +100,11 @@ module tb_coef;
       .clk_i,
       .rst_ni,
       .tap_valid_i,
-      .cfg_i   (seq_cfg_i),
-      .cfg_o   (seq_cfg_o),
-      .period_o(seq_period_o)
+      .ahead_valid_i,
+      .cfg_i        (seq_cfg_i),
+      .cfg_o        (seq_cfg_o),
+      .period_o     (seq_period_o),
+      .ahead_accum_o()
   );
 
   // random source, xorshift so that every simulator draws the same numbers
@@ -402,6 +406,8 @@ module tb_coef;
     snap_gnt_i     = 1'b0;
     snap_rsp_i     = '0;
     tap_valid_i    = 1'b0;
+    ahead_valid_i  = 1'b0;
+    ahead_pipe     = '0;
     seq_cfg_i      = cal_cfg_reset();
     grant_pipe     = '0;
   endtask
@@ -724,6 +730,8 @@ module tb_coef;
           end
         end
         if (spare_w) r_gen.tblmap = ref_swap(r_gen.tblmap, int'(sw_req_i.spare_chan));
+        if (commit_w) r_last_table = 1'b0;
+        if (spare_w) r_last_table = 1'b1;
         if (commit_w || spare_w) begin
           if (r_base_valid) begin
             r_pending   = 1'b1;
@@ -1253,7 +1261,10 @@ module tb_coef;
     while (ended < windows) begin
       period_t expected;
       cycle++;
-      tap_valid_i = chance(phase == PHASE_WAIT ? 30 : 90);
+      // the tap sees the ingress output's valid bits HIST_LEAD cycles later
+      ahead_valid_i = chance(phase == PHASE_WAIT ? 30 : 90);
+      tap_valid_i = ahead_pipe[HIST_LEAD-1];
+      ahead_pipe = {ahead_pipe[HIST_LEAD-2:0], ahead_valid_i};
       if (chance(2)) begin
         seq_cfg_i.window_log2  = 5'(10 + below(3));
         seq_cfg_i.metric_floor = 16'(rand32());

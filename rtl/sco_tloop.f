@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/sco_tloop.sv
