@@ -4,18 +4,29 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .build import GAIN_FRAC, SAMPLE_RATE
-from .fixed import make_entry
+from .fixed import entry_delta, make_entry
 from .generation import Generation, StimulusError
-from .pipeline import DRAIN, FLIP_GUARD, LOCK_GUARD, Pipeline
+from .pipeline import DRAIN, FLIP_GUARD, LOCK_GUARD, Exclude, Pipeline
 from .plant import BandNoise, Multitone, Plant, dbfs_amplitude, reference_errors
 from .period import decision_points
-from .stimulus import (Apb, CfgSet, Ctrl, FaultClear, Flip, Frame, Gen, OverrangeClear, Ready, Reset,
+from .core_stimulus import Capture, ExcludeClear, HistRead, HistWrite, LogOverflowClear, LogPop
+from .stimulus import (Apb, CfgSet, Comment, Ctrl, FaultClear, Flip, Frame, Gen, OverrangeClear, Ready, Reset,
                        ShadowWrite, StuckThreshold, SwReq, TableClear, TableLock, TableRead, TableVerify,
                        TableWrite)
-from .tables import WRITER_APB, WRITER_SOLVER
+from .tables import MONOTONE_LIMIT, WRITER_APB, WRITER_SOLVER
 
 WRITERS = {"solver": WRITER_SOLVER, "apb": WRITER_APB}
 PICOSECOND = 1e-12
+ACTION_TABLE = 2
+RAMP_MARK = "ramp of every code"
+LOG_FAULTS = range(0x30, 0x36)
+SKEW_UNITS = 1 << 16
+
+
+def eligibility_periods(build, window_log2):
+    bound = (1 << (build.code_width + 6)) + build.pairs + 8
+    period = (1 << window_log2) + 29
+    return 1 + -(-bound // period)
 
 
 def load_case(path):
@@ -127,6 +138,16 @@ class RunCodes:
         return codes, np.zeros(codes.shape, dtype=bool)
 
 
+class RampCodes:
+    def __init__(self, build):
+        self.build = build
+
+    def frames(self, first_sample, count):
+        codes = np.repeat(np.arange(count, dtype=np.int64)[:, None] % self.build.codes, self.build.lanes,
+                          axis=1)
+        return codes, np.zeros(codes.shape, dtype=bool)
+
+
 class PlantCodes:
     def __init__(self, build, plant, analog, lanemap):
         self.build = build
@@ -165,6 +186,7 @@ class CaseBuilder:
         self.window_tone = None
         self.spur_limit = None
         self.window_measure = False
+        self.stuck_lanes = {}
 
     def _plant(self, spec):
         build = self.build
@@ -178,6 +200,11 @@ class CaseBuilder:
         if spec.get("dnl_lsb") or spec.get("inl_lsb"):
             errors = reference_errors(build, np.random.default_rng(self.seed + 1),
                                       spec.get("dnl_lsb", 0.0), spec.get("inl_lsb", 0.0))
+        if "pattern_lsb" in spec:
+            # a repeating level pattern, shifted by one level per channel
+            pattern = tile(spec["pattern_lsb"], build.codes - 1).astype(float)
+            shifted = np.array([np.roll(pattern, channel) for channel in range(channels)])
+            errors = shifted if errors is None else errors + shifted
         stuck = {channel: build.mid_code + offset for channel, offset in spec.get("stuck_from_mid", [])}
         return Plant(build, skew=skew, gain=gain, offset=offset, reference_error=errors,
                      noise=spec.get("noise_lsb", 0.0), stuck=stuck, dead=tuple(spec.get("dead_channels", [])),
@@ -215,18 +242,21 @@ class CaseBuilder:
 
     def build_case(self):
         for step in self.spec.get("step", []):
-            handler = getattr(self, f"_step_{step.get('do', 'traffic')}", None)
-            if handler is None:
-                raise StimulusError(f"unknown step {step.get('do')}")
-            handler(step)
-            if "frames" in step and step.get("do", "traffic") not in ("traffic", "idle"):
-                self._emit(step["frames"], step)
+            self._run_step(step)
         self._idle(DRAIN + 8)
         self._guard_flips()
         return Case(name=self.spec["name"], build=self.build, level=self.level, seed=self.seed,
                     commands=self.commands, measures=self.measures, snapshots=self.snapshot_changes,
                     window_tone=self.window_tone, spur_limit=self.spur_limit,
                     window_measure=self.window_measure)
+
+    def _run_step(self, step):
+        handler = getattr(self, f"_step_{step.get('do', 'traffic')}", None)
+        if handler is None:
+            raise StimulusError(f"unknown step {step.get('do')}")
+        handler(step)
+        if "frames" in step and step.get("do", "traffic") not in ("traffic", "idle"):
+            self._emit(step["frames"], step)
 
     def _positions(self, spec, frames):
         if spec is None:
@@ -246,6 +276,9 @@ class CaseBuilder:
         extra = extra or {}
         lanes = self.build.lanes
         codes, overrange = self.signal.frames(self.sample, frames)
+        for lane, code in self.stuck_lanes.items():
+            codes[:, lane] = code
+            overrange[:, lane] = False
         frame_valid = np.full(frames, bool(valid))
         for start, length in self._positions(options.get("gaps"), frames):
             frame_valid[start:start + length] = False
@@ -314,6 +347,20 @@ class CaseBuilder:
 
     def _step_stuck(self, step):
         self.commands.append(StuckThreshold(int(step["threshold"])))
+
+    def _step_exclude(self, step):
+        # a fixed mask, or random masks at random frames of a span of traffic
+        if "mask" in step:
+            self.commands.append(Exclude(int(step["mask"])))
+            return
+        channels = self.build.channels
+        span = int(step["span"])
+        extra = {}
+        for _ in range(int(step.get("changes", 1))):
+            bits = self.rng.random(channels) < step.get("density", 0.25)
+            mask = sum(1 << chan for chan in range(channels) if bits[chan])
+            extra.setdefault(int(self.rng.integers(0, span)), []).append(Exclude(mask))
+        self._emit(span, step, extra)
 
     def _step_oclear(self, step):
         self.commands.append(OverrangeClear())
@@ -384,7 +431,7 @@ class CaseBuilder:
                 self.spur_limit = float(measure["spur_limit_dbfs"])
             measure = None
         step = {key: value for key, value in step.items() if key != "measure"}
-        target = len([d for d in self.decisions() if d < self.cycle]) + step.get("count", 1)
+        target = len([d for d in self.decisions() if d < self.cycle]) + self._window_count(step)
         while True:
             points = self.decisions()
             if len([d for d in points if d < self.cycle]) >= target:
@@ -395,6 +442,78 @@ class CaseBuilder:
             else:
                 # until settle 0 shows, so the step ends exactly at a decision point
                 self._emit(32, {key: value for key, value in step.items() if key != "gaps"})
+
+    def _window_count(self, step):
+        count = step.get("count", 1)
+        if isinstance(count, dict):
+            window_log2 = self.window_changes[-1][1]
+            count = (count.get("eligibility", 0) * eligibility_periods(self.build, window_log2)
+                     + count.get("extra", 0))
+        return count
+
+    # plant changes from the next frame on
+    def _step_plant(self, step):
+        for channel, from_mid in step.get("stuck", []):
+            self.plant.stuck[int(channel)] = self.build.mid_code + int(from_mid)
+        for channel in step.get("release", []):
+            self.plant.stuck.pop(int(channel), None)
+        for lane, from_mid in step.get("stuck_lanes", []):
+            self.stuck_lanes[int(lane)] = self.build.mid_code + int(from_mid)
+        for lane in step.get("release_lanes", []):
+            self.stuck_lanes.pop(int(lane), None)
+        dead = set(self.plant.dead) | {int(channel) for channel in step.get("dead", [])}
+        dead -= {int(channel) for channel in step.get("alive", [])}
+        self.plant.dead = tuple(sorted(dead))
+
+    def _step_repeat(self, step):
+        for _ in range(step.get("count", 1)):
+            for inner in step.get("steps", []):
+                self._run_step(inner)
+
+    # every lane through every code, one code a frame
+    def _step_ramp(self, step):
+        self.commands.append(Comment(RAMP_MARK))
+        signal = self.signal
+        self.signal = RampCodes(self.build)
+        self._emit(self.build.codes, step)
+        self.signal = signal
+
+    def _step_xclear(self, step):
+        self._core_only(step)
+        self.commands.append(ExcludeClear(int(step.get("mask", (1 << self.build.channels) - 1))))
+
+    def _step_lpop(self, step):
+        self._core_only(step)
+        every = step.get("every", 1)
+        extra = {index * every: [LogPop()] for index in range(step.get("count", 1))}
+        self._emit(step.get("count", 1) * every, step, extra)
+
+    def _step_lclear(self, step):
+        self._core_only(step)
+        self.commands.append(LogOverflowClear())
+
+    def _step_capture(self, step):
+        self._core_only(step)
+        self.commands.append(Capture(int(step.get("chan", 0))))
+
+    def _step_hread(self, step):
+        self._core_only(step)
+        interval = step.get("interval", 1)
+        rams = step.get("rams", list(range(self.build.lanes_per_channel + 1)))
+        reads = [(ram, pair) for ram in rams for pair in self._pairs(step.get("pairs", "all"))]
+        extra = {index * interval: [HistRead(ram, pair)] for index, (ram, pair) in enumerate(reads)}
+        self._emit(len(reads) * interval + 2, step, extra)
+
+    def _step_hwrite(self, step):
+        self._core_only(step)
+        interval = step.get("interval", 1)
+        rams = step.get("rams", list(range(self.build.lanes_per_channel + 1)))
+        writes = [(ram, pair) for ram in rams for pair in self._pairs(step.get("pairs", "all"))]
+        extra = {}
+        for index, (ram, pair) in enumerate(writes):
+            word = int(self.rng.integers(0, 1 << 62)) if "word" not in step else int(step["word"])
+            extra[index * interval] = [HistWrite(ram, pair, word)]
+        self._emit(len(writes) * interval + 2, step, extra)
 
     def _step_generation(self, step):
         build = self.build
@@ -571,17 +690,163 @@ class CaseBuilder:
                     frame.codes[hit] = command.entry ^ 1
 
 
+def checked_core(build):
+    from .core import CoreModel
+
+    class SwapRecorder(CoreModel):
+        # keeps the deltas of every set that a token takes from the spare, for the monotone check
+        def __init__(self, build):
+            self.swaps = []
+            super().__init__(build)
+
+        def _reset_state(self, first):
+            super()._reset_state(first)
+            self.generation_before_valid = self.generation.valid
+
+        def _token(self, cycle, generation, software):
+            spare = self.generation.spare
+            super()._token(cycle, generation, software)
+            if generation.valid & ~self.generation_before_valid & (1 << spare):
+                per_channel = build.lanes_per_channel
+                tables = np.arange(spare * per_channel, (spare + 1) * per_channel)
+                self.swaps.append((cycle, spare, self.tables.entries[tables].copy(),
+                                   self.tables.known[tables].copy()))
+            self.generation_before_valid = generation.valid
+
+    return SwapRecorder(build)
+
+
+def decision_actions(core):
+    actions = {}
+    for cycle, kind, text in core.events:
+        if kind == "decision":
+            actions[cycle] = int(text.split()[1])
+    return actions
+
+
+def check_monotone(core):
+    actions = decision_actions(core)
+    problems = []
+    for cycle, spare, entries, known in core.swaps:
+        if actions.get(cycle) == 3:
+            continue
+        for copy in range(len(entries)):
+            deltas = entry_delta(entries[copy][known[copy]])
+            if (np.diff(deltas) < MONOTONE_LIMIT).any():
+                problems.append(f"set {spare} copy {copy} taken at cycle {cycle} is not monotone")
+    return problems
+
+
+def skew_errors(build, core, plant, excluded):
+    included = np.array([chan not in excluded for chan in range(build.channels)])
+    _, _, target = plant.oracle()
+    error = np.asarray(core.coef.active.skew, dtype=float) - target
+    error = error[included] - error[included].mean()
+    error_ps = error / (plant.sample_rate * SKEW_UNITS) / PICOSECOND
+    channels = np.arange(build.channels)[included]
+    slope = np.polyfit(channels, error_ps, 1)[0] if len(channels) > 1 else 0.0
+    return float(np.sqrt(np.mean(error_ps ** 2))), float(abs(slope) * (build.channels - 1))
+
+
+def check_expectations(build, spec, builder, core):
+    expect = spec.get("expect", {})
+    problems = check_monotone(core)
+    written = [(code, chan) for _, code, chan, _ in core.log.written]
+    codes = {code for code, _ in written}
+    actions = decision_actions(core)
+
+    swaps = sum(action == ACTION_TABLE for action in actions.values())
+    if swaps < expect.get("table_swaps_min", 0):
+        problems.append(f"{swaps} table swaps, at least {expect['table_swaps_min']} expected")
+    for code in expect.get("log_codes", []):
+        if code not in codes:
+            problems.append(f"no log entry {code:02x}")
+    for code in expect.get("log_codes_absent", []):
+        if code in codes:
+            problems.append(f"log entry {code:02x} present")
+    if expect.get("faults_absent") and codes & set(LOG_FAULTS):
+        problems.append(f"fault entries {sorted(codes & set(LOG_FAULTS))}")
+    if expect.get("all_tables_valid"):
+        generation = core.generation
+        missing = [chan for chan in range(build.channels)
+                   if not (generation.valid >> generation.set_of[chan]) & 1]
+        if missing:
+            problems.append(f"channels {missing} end without a valid table")
+    if "excluded" in expect:
+        excluded = sorted({chan for code, chan in written if code in (0x18, 0x19)})
+        if excluded != sorted(expect["excluded"]):
+            problems.append(f"excluded channels {excluded}, expected {sorted(expect['excluded'])}")
+
+    if "double_link" in expect:
+        problems += check_double_link(build, core, int(expect["double_link"]))
+
+    if "skew_rms_ps_max" in expect or "skew_ramp_ps_max" in expect:
+        rms, ramp = skew_errors(build, core, builder.plant, set(expect.get("skew_exclude", [])))
+        print(f"skew error {rms:.3f} ps rms, ramp {ramp:.3f} ps across the included channels")
+        if rms >= expect.get("skew_rms_ps_max", np.inf):
+            problems.append(f"skew error {rms:.3f} ps rms, limit {expect['skew_rms_ps_max']}")
+        if ramp >= expect.get("skew_ramp_ps_max", np.inf):
+            problems.append(f"skew ramp {ramp:.3f} ps, limit {expect['skew_ramp_ps_max']}")
+
+    twin = spec.get("twin")
+    if twin:
+        problems += compare_twin(build, spec, core, twin)
+    return problems
+
+
+def check_double_link(build, core, excluded):
+    # every skew proposal made with the slot left out closes the ring by the double gap
+    proposals = 0
+    problems = []
+    for record in core.windows:
+        trace = getattr(record.proposal, "trace", None) or {}
+        p1 = trace.get("P1")
+        if p1 is None or "ell" not in trace:
+            continue
+        if excluded in p1 or (excluded + 1) % build.channels in p1:
+            continue
+        proposals += 1
+        if "eps_d" not in trace:
+            problems.append(f"skew proposal of window {record.period.index} without the double gap")
+    if not proposals:
+        problems.append(f"no skew proposal with slot {excluded} left out")
+    return problems
+
+
+def compare_twin(build, spec, core, twin):
+    # the same scenario without the listed steps, for coefficients that must not move
+    dropped = set(twin.get("drop", ["plant"]))
+    other = {key: value for key, value in spec.items() if key not in ("expect", "twin")}
+    other["step"] = [step for step in spec.get("step", []) if step.get("do") not in dropped]
+    other["name"] = f"{spec['name']}_twin"
+    reference = build_case(build, other).core.coef.active
+    problems = []
+    limits = dict(offset=twin.get("offset_tol", 16), gain=twin.get("gain_tol", 131),
+                  skew=twin.get("skew_tol", 10))
+    for chan in twin.get("channels", []):
+        for kind, limit in limits.items():
+            seen = int(getattr(core.coef.active, kind)[chan])
+            alone = int(getattr(reference, kind)[chan])
+            print(f"channel {chan} {kind}: {seen}, {alone} without the plant changes")
+            if abs(seen - alone) > limit:
+                problems.append(f"channel {chan} {kind} {seen} differs from {alone} by more than {limit}")
+    return problems
+
+
 def build_case(build, spec):
-    case = CaseBuilder(build, spec).build_case()
+    builder = CaseBuilder(build, spec)
+    case = builder.build_case()
     if case.level == "core":
-        from .core import CoreModel
-        core = CoreModel(build)
+        core = checked_core(build)
         core.snapshot_changes = case.snapshots
         core.measure_tone = case.window_tone
         core.measuring = case.window_measure
         core.run(case.commands)
         case.expected = core.expected()
         case.core = core
+        problems = check_expectations(build, spec, builder, core)
+        if problems:
+            raise StimulusError("scenario checks failed: " + "; ".join(problems))
         return case
     pipeline = Pipeline(build, case.level)
     case.expected = pipeline.run(case.commands)

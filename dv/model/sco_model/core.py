@@ -6,11 +6,20 @@ import numpy as np
 from . import coef as coef_unit
 from . import solver
 from .build import LATENCY
-from .datapath import fine_samples, offset_gain, skew_correct, tuser_word
+from .datapath import MASK_LEAD, fine_samples, offset_gain, skew_correct, tuser_word
 from .generation import StimulusError
-from .health import (FAULT_ARITHMETIC, FAULT_BOUND, FAULT_OVERRUN, FAULT_ROLLBACKS, EventLog,
-                     FaultRegister, Verdict, WindowEvents, window_verdict)
-from .period import PHASE_SOLVE, PROGRAM_END, SNAP_READY, SW_GUARD, TAP_LATENCY, Sequencer
+from .core_stimulus import Capture, ExcludeClear, HistRead, HistWrite, LogOverflowClear, LogPop
+from .datapath import RUN_MAX
+from .health import (FAULT_ARITHMETIC, FAULT_BOUND, FAULT_EXCLUSION, FAULT_OVERRUN, FAULT_ROLLBACKS,
+                     FAULT_VERIFY, LOG_EXCLUDE_DEAD, LOG_EXCLUDE_STUCK, LOG_WINDOW_GAP,
+                     LOG_WINDOW_TOKEN, EventLog, FaultRegister, Verdict, WindowEvents, log_fifo,
+                     run_verdict, stuck_channels, window_verdict)
+from .hist import COUNT_MAX, CodeFrame, HistUnit, Request, Start
+from .period import (PHASE_SOLVE, PROGRAM_END, SNAP_READY, SW_GUARD, TAP_LATENCY, VERDICT_BUDGET,
+                     Sequencer)
+from .table import TableJob, table_pairs
+from .tables import VERIFY_PASS, VERIFY_WRITER, WRITER_SOLVER
+from .tloop import PROGRAM, TableLoop
 from .stats import NUM_SUMS, Snapshot, window_snapshot
 from .stimulus import (CfgSet, Comment, Ctrl, Expected, FaultClear, Flip, Frame, FrameBlock,
                        OverrangeClear, Ready, Reset, ShadowWrite, SwReq, TableClear, TableRead,
@@ -26,7 +35,25 @@ RECORD_FRAMES = 8192
 WAIT_CHUNK = 1024
 STAT_MASK = (1 << 48) - 1
 TABLE_REQUESTS = (TableWrite, TableRead, TableClear, TableVerify)
-EVENT_ORDER = {"verdict": 0, "decision": 1, "token": 2, "bank": 3, "status": 4, "log": 5, "snap": 6}
+EVENT_ORDER = {"verdict": 0, "decision": 1, "token": 2, "bank": 3, "status": 4, "log": 5, "snap": 6,
+               "run": 7, "lost": 8, "fifo": 9, "exclude": 10, "done": 11, "irq": 12}
+INGRESS_LATENCY = 2
+HIST_LEAD = TAP_LATENCY - INGRESS_LATENCY
+LIMITS_START = PROGRAM_END
+
+IRQ_FAULT = 0
+IRQ_LOG = 1
+IRQ_LOG_OVERFLOW = 2
+IRQ_WINDOW = 3
+IRQ_COMMIT = 4
+IRQ_ROLLBACK = 5
+IRQ_CONFIRM = 6
+IRQ_EXCLUDE = 7
+IRQ_PARITY = 8
+IRQ_VERIFY_DONE = 9
+IRQ_HIST_DONE = 10
+IRQ_APPLIED = 11
+IRQ_OVERRUN = 12
 
 
 def cfg_reset(build):
@@ -64,17 +91,19 @@ class WindowRecord:
 
 
 class Stream:
-    """Datapath up to the statistics tap. A frame is finished once the frame after it is known."""
+    """Datapath up to the statistics tap. A frame is finished once the frame after it and the
+    exclusion mask that fills both are known."""
 
-    def __init__(self, build, tables):
+    def __init__(self, build, tables, masks):
         self.build = build
         self.tables = tables
+        self.masks = masks
         self.restart()
 
     def restart(self):
         lanes = self.build.lanes
         self.context = dict(y=np.zeros((0, lanes), np.int64), tau=np.zeros((0, lanes), np.int64),
-                            valid=np.zeros(0, bool))
+                            valid=np.zeros(0, bool), excluded=np.zeros((0, lanes), bool))
         self.held = None
 
     def present(self, first_cycle, codes, valid, overrange, generation):
@@ -93,7 +122,7 @@ class Stream:
                      tau=np.broadcast_to(generation.lane_skew(build), codes.shape).copy(),
                      valid=valid, overrange=overrange, parity=parity_error & valid[:, None],
                      channels=np.broadcast_to(generation.lane_channels(build), codes.shape).copy())
-        return self._finish(chunk, keep=1)
+        return self._finish(chunk, keep=MASK_LEAD)
 
     def flush(self):
         # the frames after a reset or the end count as not valid
@@ -116,7 +145,10 @@ class Stream:
         y = np.concatenate([self.context["y"], joined["y"]])
         tau = np.concatenate([self.context["tau"], joined["tau"]])
         valid = np.concatenate([self.context["valid"], joined["valid"]])
-        z = skew_correct(y, valid, tau)[context:context + ready]
+        masks = self.masks(joined["cycle"] + np.arange(count) + MASK_LEAD)
+        excluded = np.concatenate([self.context["excluded"],
+                                   ((masks[:, None] >> joined["channels"]) & 1).astype(bool)])
+        z = skew_correct(y, valid, tau, excluded)[context:context + ready]
 
         done = {key: (value if key == "cycle" else value[:ready]) for key, value in joined.items()}
         done["z"] = z
@@ -126,7 +158,7 @@ class Stream:
                          for key, value in joined.items()}
         end = context + ready
         self.context = dict(y=y[max(0, end - 2):end], tau=tau[max(0, end - 2):end],
-                            valid=valid[max(0, end - 2):end])
+                            valid=valid[max(0, end - 2):end], excluded=excluded[max(0, end - 2):end])
         return done
 
 
@@ -138,7 +170,7 @@ class CoreModel:
         self.measuring = False
         self.measure_tone = None
         self.tables = TablePool(build)
-        self.stream = Stream(build, self.tables)
+        self.stream = Stream(build, self.tables, self._masks_seen)
         self.coef = coef_unit.CoefUnit(build)
         # the coefficient unit limits a shadow commit, one channel at a time, before its token
         self.shadow_limit_cycles = 6 * build.channels + 69
@@ -161,6 +193,21 @@ class CoreModel:
         self.cfg_in = cfg_reset(build)
         self.ctrl = dict(adapt_en=0, bypass=(0, 0, 0))
         self.index_changes = [(0, 0)]
+        self.verdict_slot = VERDICT_BUDGET - 1
+        self.strict_timing = True
+        self.tloop = TableLoop(build)
+        self.hist = HistUnit(build)
+        # counts blocks of frames outside HistUnit.step, which the tests compare with step
+        self.hist_fast = True
+        self.irq = {}
+        self.run_lines = []
+        self.mask_changes = []
+        self.pops = []
+        self.overflow_clears = []
+        self.resets = []
+        self.parity_cycles = []
+        self.table_programs = []
+        self.exclusions = []
         self._reset_state(0)
 
     def _reset_state(self, first):
@@ -199,13 +246,46 @@ class CoreModel:
         self.stream.restart()
         self.generation = self.coef.generation()
         self.reset_generation = self.generation
+        self.tloop.reset()
+        self.hist.reset()
+        self.hist.cycle = first
+        self.mask = 0
+        self.mask_edges = {}
+        self.mask_changes.append((first, 0))
+        self.mask_checked = first
+        self.stuck_events = {}
+        self.run_count = np.zeros(build.lanes, np.int64)
+        self.run_code = np.zeros(build.lanes, np.int64)
+        self.run_seen = False
+        self.ingress = []
+        self.hist_start = None
+        self.hist_request = None
+        self.hist_reads = {}
+        self.hist_judge = None
+        self.program_start = None
+        self.owner_change = None
 
     def window_index(self, cycle):
         position = bisect.bisect_right(self.index_changes, (cycle, 1 << 20)) - 1
         return self.index_changes[position][1] & 0xFFFF
 
     def included(self):
-        return [True] * self.build.channels
+        lanemap = self.coef.lanemap
+        return [not (self.mask >> lanemap[s]) & 1 for s in range(self.build.channels)]
+
+    def excluded(self, mask=None):
+        mask = self.mask if mask is None else mask
+        return [bool((mask >> chan) & 1) for chan in range(self.build.channels)]
+
+    def mask_at(self, cycle):
+        value = 0
+        for when, mask in self.mask_changes:
+            if when <= cycle:
+                value = mask
+        return value
+
+    def _irq(self, cycle, bit):
+        self.irq[cycle] = self.irq.get(cycle, 0) | (1 << bit)
 
     # commands
 
@@ -273,10 +353,41 @@ class CoreModel:
             elif isinstance(command, TABLE_REQUESTS):
                 self._table_request(command, cycle)
             elif isinstance(command, Flip):
+                job = self.tloop.job
+                spare = range(self.tables.spare * self.build.lanes_per_channel,
+                              (self.tables.spare + 1) * self.build.lanes_per_channel)
+                if self.strict_timing and job is not None and job.started and command.table in spare:
+                    raise StimulusError(f"flip of the spare at cycle {cycle} while a solver table waits "
+                                        "for its verify pass")
                 self.tables.flip(command.table, command.entry, command.bit)
+            elif isinstance(command, ExcludeClear):
+                self.mask_edges.setdefault(cycle, [0, 0])[1] |= command.mask
+                self.wakes.add(cycle + 1)
+            elif isinstance(command, LogPop):
+                self.pops.append(cycle)
+            elif isinstance(command, LogOverflowClear):
+                self.overflow_clears.append(cycle)
+            elif isinstance(command, (Capture, HistRead, HistWrite)):
+                self._hist_command(command, cycle)
             else:
                 raise StimulusError(f"{type(command).__name__} is not available at the core level")
         self.commands = []
+
+    def _hist_command(self, command, cycle):
+        if not self._software_owns() or self.hist.busy or self.hist.state != "idle":
+            raise StimulusError(f"histogram {type(command).__name__} at cycle {cycle} while the RAMs are "
+                                "not owned by software or a run clears or counts")
+        if isinstance(command, Capture):
+            if self.cfg_in["run_log2"] != self.cfg["run_log2"]:
+                raise StimulusError(f"capture at cycle {cycle} with a RUN_LOG2 that is not in effect")
+            self.hist_start = (cycle, Start(chan=command.chan, run_log2=self.cfg["run_log2"], capture=True))
+            return
+        if self.hist_request is not None:
+            raise StimulusError(f"two histogram requests in cycle {cycle}")
+        if isinstance(command, HistRead):
+            self.hist_request = (cycle, Request(command.ram, command.pair), command)
+        else:
+            self.hist_request = (cycle, Request(command.ram, command.pair, True, command.word), command)
 
     def _raise_requests(self, command, cycle):
         requests = self.requests
@@ -299,7 +410,12 @@ class CoreModel:
         return (self.requests.spare_commit or (check is not None and check.table)
                 or cycle < self.lock_until)
 
+    def _software_owns(self):
+        return not (bool(self.ctrl["adapt_en"]) and not any(self.ctrl["bypass"]) and not self.faults.frozen)
+
     def _table_request(self, request, cycle):
+        if not self._software_owns():
+            raise StimulusError(f"software spare request at cycle {cycle} while the solver owns the spare")
         if self.token_moved_spare and abs(cycle - self.last_token) <= TABLE_GUARD:
             raise StimulusError(f"spare request at cycle {cycle} near a token that moves the spare")
         if isinstance(request, TableWrite):
@@ -313,6 +429,9 @@ class CoreModel:
             self.tables.clear(cycle)
         elif isinstance(request, TableVerify):
             request.result = self.tables.verify(cycle)
+            end = cycle + 1 if request.result == VERIFY_WRITER and self.tables.busy_until == cycle + 4 \
+                else cycle + self.build.pairs + 3
+            self._irq(end, IRQ_VERIFY_DONE)
 
     def _reset(self, cycles):
         if any(isinstance(command, TABLE_REQUESTS) for command in self.commands):
@@ -328,6 +447,7 @@ class CoreModel:
         self.log.run_until(start)
         self.tables.reset()
         self.cycle = start + cycles + SYNC_CYCLES
+        self.resets.append((start, self.cycle))
         self._reset_state(self.cycle)
 
     # frames
@@ -347,14 +467,262 @@ class CoreModel:
             if later:
                 step = min(step, min(later) - cycle)
             if self.window is None:
-                # settle 0 shows up at the tap, far ahead of the first solve slot event
-                step = min(step, WAIT_CHUNK)
+                # settle 0 reaches the tap at least 28 cycles after its frame and the stream holds
+                # the last MASK_LEAD frames, so a shorter chunk keeps the settle 0 wake ahead
+                step = min(step, TAP_LATENCY - MASK_LEAD)
             if not self.ready:
                 step = self._overrun(cycle, min(step, LATENCY))
             rows = slice(index, index + step)
+            step, counts = self._stuck_scan(cycle, codes[rows], valid[rows])
+            step = self._hist_steps(cycle, step, codes[rows], valid[rows], overrange[rows])
+            rows = slice(index, index + step)
+            self._commit_ingress(cycle, codes[rows], valid[rows], overrange[rows], counts[:step])
             self._present(cycle, codes[rows], valid[rows], overrange[rows])
             index += step
             self.cycle += step
+
+    # ingress: run-length counters, stuck channels and the histogram unit
+
+    def _run_lengths(self, codes, valid):
+        count = len(valid)
+        lanes = self.build.lanes
+        positions = np.flatnonzero(valid)
+        if positions.size == 0:
+            return np.broadcast_to(self.run_count, (count, lanes)).copy()
+        chosen = codes[positions]
+        previous = np.vstack([self.run_code[None, :], chosen[:-1]])
+        equal = chosen == previous
+        if not self.run_seen:
+            equal[0, :] = False
+        index = np.arange(len(positions))[:, None]
+        last_break = np.maximum.accumulate(np.where(~equal, index, -1), axis=0)
+        runs = np.where(last_break >= 0, index - last_break, self.run_count[None, :] + index + 1)
+        runs = np.minimum(runs, RUN_MAX)
+        latest = np.searchsorted(positions, np.arange(count), side="right") - 1
+        return np.where(latest[:, None] >= 0, runs[np.maximum(latest, 0)], self.run_count[None, :])
+
+    def _ingress_rows(self, first, count, codes, valid, overrange, counts):
+        # frames at the ingress output in cycles first .. first + count - 1
+        channels = self.generation.lane_channels(self.build)
+        rows = []
+        for offset in range(count):
+            driven = first + offset - INGRESS_LATENCY
+            position = driven - first
+            if position >= 0:
+                rows.append(dict(codes=codes[position], valid=bool(valid[position]),
+                                 overrange=None if overrange is None else overrange[position],
+                                 chan=channels,
+                                 count=None if counts is None else counts[position]))
+            else:
+                back = len(self.ingress) + position
+                rows.append(self.ingress[back] if back >= 0 else None)
+        return rows
+
+    def _stuck_scan(self, first, codes, valid):
+        counts = self._run_lengths(codes, valid)
+        step = len(valid)
+        threshold = int(self.cfg_in["stuck_threshold"])
+        if threshold == 0 or step == 0:
+            return step, counts
+        earlier = [row["count"] for row in self.ingress if row is not None]
+        if max([int(counts.max())] + [int(c.max()) for c in earlier]) < threshold:
+            return step, counts
+        excluded = self.excluded(self._mask_after_edges())
+        channels = self.build.channels
+        for offset, row in enumerate(self._ingress_rows(first, step, codes, valid, None, counts)):
+            if row is None:
+                continue
+            stuck = row["count"] >= threshold
+            if not stuck.any():
+                continue
+            found = [chan for chan in stuck_channels(stuck, row["chan"], excluded, channels)
+                     if not excluded[chan]]
+            if found:
+                # registered in this cycle, excluded in the next
+                event = first + offset + 1
+                self.stuck_events[event] = found
+                self.wakes.add(event)
+                return offset + 1, counts
+        return step, counts
+
+    def _stuck_at_clear(self, cycle, threshold):
+        # the stuck test excludes a stuck channel in every cycle, so a clear at the same edge
+        # leaves its bit set, with no new exclusion event
+        edge = self.mask_edges.get(cycle)
+        if edge is None or not edge[1] or threshold == 0 or len(self.ingress) < INGRESS_LATENCY + 1:
+            return
+        row = self.ingress[-INGRESS_LATENCY - 1]
+        stuck = row["count"] >= threshold
+        for chan in stuck_channels(stuck, row["chan"], self.excluded(), self.build.channels):
+            if (edge[1] >> chan) & 1 and (self.mask >> chan) & 1:
+                edge[0] |= 1 << chan
+
+    def _commit_ingress(self, first, codes, valid, overrange, counts):
+        step = len(valid)
+        if step == 0:
+            return
+        channels = self.generation.lane_channels(self.build)
+        for position in range(max(0, step - INGRESS_LATENCY - 1), step):
+            self.ingress.append(dict(codes=codes[position], valid=bool(valid[position]),
+                                     overrange=overrange[position], chan=channels,
+                                     count=counts[position]))
+        self.ingress = self.ingress[-INGRESS_LATENCY - 1:]
+        self.run_count = counts[-1].copy()
+        positions = np.flatnonzero(valid)
+        if positions.size:
+            self.run_code = codes[positions[-1]].copy()
+            self.run_seen = True
+
+    def _accum_span(self, first, valid):
+        # accumulation frames at the tap of the period in progress or the next one
+        if self.window is not None:
+            period = self.window["period"]
+            return period.accum_first, period.window_last
+        earliest = max(self.sequencer.wait_start - TAP_LATENCY, self.segment_start)
+        position = bisect.bisect_left(self.frame_cycles, earliest)
+        known = np.flatnonzero(np.asarray(self.frame_valid[position:], dtype=bool))
+        if known.size:
+            driven = self.frame_cycles[position + int(known[0])]
+        else:
+            hits = np.flatnonzero(valid) + first
+            hits = hits[hits >= earliest]
+            if hits.size == 0:
+                return None
+            driven = int(hits[0])
+        accum_first = driven + TAP_LATENCY + 2
+        return accum_first, accum_first + (1 << int(self.cfg["window_log2"])) - 1
+
+    def _hist_idle(self, cycle):
+        hist = self.hist
+        return (hist.state == "idle" and hist.pending is None and not any(hist.reads)
+                and (self.hist_start is None or self.hist_start[0] != cycle)
+                and (self.hist_request is None or self.hist_request[0] != cycle))
+
+    def _hist_steps(self, first, step, codes, valid, overrange):
+        hist = self.hist
+        if self._hist_idle(first):
+            hist.cycle = first + step
+            return step
+        if hist.cycle != first:
+            raise AssertionError(f"histogram model at cycle {hist.cycle}, core at {first}")
+        span = self._accum_span(first, valid)
+        build = self.build
+        lanemap = tuple(self.generation.lanemap)
+        excluded = self.mask
+        frozen = self.faults.frozen
+        rows = self._ingress_rows(first, step, codes, valid, overrange, None)
+        offset = 0
+        while offset < step:
+            cycle = first + offset
+            ahead = span is not None and span[0] <= cycle + HIST_LEAD <= span[1]
+            if offset > 0 and self.hist_fast:
+                skipped = self._hist_skip(first, offset, step, span, codes, valid, overrange, excluded, frozen)
+                if skipped:
+                    offset += skipped
+                    continue
+            row = rows[offset]
+            if row is None:
+                frame = CodeFrame(False, np.zeros(build.lanes, np.int64), np.zeros(build.lanes, bool),
+                                  np.asarray(self.generation.lane_channels(build)))
+            else:
+                frame = CodeFrame(row["valid"], np.asarray(row["codes"]), np.asarray(row["overrange"], bool),
+                                  np.asarray(row["chan"]))
+            start = self.hist_start[1] if self.hist_start and self.hist_start[0] == cycle else None
+            request = None
+            if self.hist_request and self.hist_request[0] == cycle:
+                request = self.hist_request[1]
+                self.hist_reads[cycle + 2] = self.hist_request[2]
+                self.hist_request = None
+            outputs = hist.step(frame=frame, ahead_accum=ahead, start=start, frozen=frozen,
+                                owner_change=self.owner_change == cycle,
+                                lanemap=lanemap if offset == 0 else None,
+                                excluded=excluded, req=request)
+            if outputs.rsp is not None and cycle in self.hist_reads:
+                command = self.hist_reads.pop(cycle)
+                if outputs.rsp[0] == "read":
+                    command.expected = outputs.rsp[1]
+            if outputs.run.done:
+                self._run_done(cycle, outputs.run)
+                return offset + 1
+            if self._hist_idle(cycle + 1):
+                hist.cycle = first + step
+                return step
+            offset += 1
+        return step
+
+    def _hist_skip(self, first, offset, step, span, codes, valid, overrange, excluded, frozen):
+        """Cycles from first + offset on that change nothing but the clear count or the counts,
+        applied in one go. Returns how many were taken."""
+        hist = self.hist
+        run = hist.run
+        if (hist.pending is not None or any(hist.reads) or frozen or run is None
+                or (excluded >> run.start.chan) & 1):
+            return 0
+        if hist.state == "clear":
+            count = min(step - offset, run.clear_left - 1)
+            if count <= 0:
+                return 0
+            run.clear_left -= count
+            hist.cycle += count
+            return count
+        if hist.state != "count":
+            return 0
+
+        # frames outside the accumulation phase are not counted and cannot end the run
+        def ahead(cycle):
+            return span is not None and span[0] <= cycle + HIST_LEAD <= span[1]
+
+        if not ahead(first + offset):
+            count = 1
+            while offset + count < step and not ahead(first + offset + count):
+                count += 1
+            hist.cycle += count
+            return count
+
+        # valid accumulation frames of this chunk, short of the one that ends the run
+        build = self.build
+        per_channel = build.lanes_per_channel
+        left = run.target // per_channel - run.frames - 1
+        begin = offset - INGRESS_LATENCY
+        if begin < 0 or left <= 0:
+            return 0
+        limit = min(step - offset, left)
+        if span is not None:
+            limit = min(limit, span[1] - HIST_LEAD - (first + offset) + 1)
+        block = valid[begin:begin + limit]
+        count = limit if block.all() else int(np.argmin(block))
+        if count <= 0:
+            return 0
+        channels = np.asarray(self.generation.lane_channels(build))
+        slots = np.flatnonzero(channels[:build.channels] == run.start.chan)
+        if len(slots) != 1:
+            return 0
+        lanes = slots[0] + build.channels * np.arange(per_channel)
+        chunk = codes[begin:begin + count]
+        chosen = chunk[:, lanes]
+        totals = run.totals
+        fresh = np.unique(chosen[:, 0])
+        totals.distinct += int(np.count_nonzero(hist.rams[0, fresh] == 0))
+        for copy in range(per_channel):
+            np.add.at(hist.rams[copy], chosen[:, copy], 1)
+        rotation = (run.frames + np.arange(count)) % build.lanes
+        np.add.at(hist.rams[per_channel], chunk[np.arange(count), rotation], 1)
+        np.minimum(hist.rams, COUNT_MAX, out=hist.rams)
+        totals.samples += count * per_channel
+        totals.rail_low += int(np.count_nonzero(chosen == 0))
+        totals.rail_high += int(np.count_nonzero(chosen == build.codes - 1))
+        totals.overrange += int(np.count_nonzero(overrange[begin:begin + count][:, lanes]))
+        run.frames += count
+        hist.cycle += count
+        return count
+
+    def _run_done(self, cycle, record):
+        run = self.hist.runs[-1][0]
+        self.run_lines.append((cycle, record))
+        self.hist_judge = (cycle + 1, record, run.start.run_log2)
+        self.wakes.add(cycle + 1)
+        if record.capture:
+            self._irq(cycle, IRQ_HIST_DONE)
 
     def _overrun(self, cycle, step):
         # an overrun raises a fault, and freeze follows in the next cycle
@@ -362,6 +730,7 @@ class CoreModel:
             shown = self._shown(cycle + offset - LATENCY)
             if shown and not self.overrun_previous:
                 self.overrun_previous = True
+                self._irq(cycle + offset, IRQ_OVERRUN)
                 self._fault(cycle + offset, FAULT_OVERRUN)
                 return offset + 1
             self.overrun_previous = shown
@@ -400,6 +769,7 @@ class CoreModel:
             for lane in lanes:
                 mask |= 1 << int(done["channels"][row, lane])
             self.parity_events.append((first + int(row) + PARITY_LATENCY, mask))
+            self._irq(first + int(row) + PARITY_LATENCY, IRQ_PARITY)
 
         if first >= self.segment_start:
             self._collect(done)
@@ -462,12 +832,13 @@ class CoreModel:
     def _open_window(self, period):
         lanes = self.build.lanes
         self.index_changes.append((period.solve_start, (period.index + 1) & 0xFFFF))
-        self.wakes.update({period.slot(SNAP_READY), period.slot(PROGRAM_END), period.decision})
+        self.wakes.update({period.settle0, period.slot(SNAP_READY), period.slot(self.verdict_slot),
+                           period.slot(PROGRAM_END), period.decision - 1, period.decision})
         return dict(period=period, samples=np.zeros((period.frames, lanes), np.int64),
                     valid=np.zeros(period.frames, bool),
                     overrange=np.zeros((period.frames, lanes), bool),
                     previous=(0, 0, False), gap=False, parity_chan=None,
-                    bypass=False, included=self.included(),
+                    bypass=False, included=self.included(), lanemap=tuple(self.coef.lanemap),
                     cfg=dict(self.cfg), snapshot=None, proposal=None, program=False,
                     aborted=False, metric=0, events=None)
 
@@ -478,8 +849,11 @@ class CoreModel:
         before = dict(running=self.running, frozen=self.faults.frozen, ctrl=dict(self.ctrl),
                       requests=self.requests.copy(), request_cycle=self.request_cycle)
 
+        self._apply_mask(cycle)
+        threshold = int(self.cfg_in["stuck_threshold"])
         if self.commands:
             self._apply_commands(cycle)
+            self._stuck_at_clear(cycle, threshold)
         self.faults.advance(cycle)
         if cycle == self.cfg_load:
             self.cfg = dict(self.cfg_in)
@@ -490,29 +864,189 @@ class CoreModel:
         started = running and not before["running"]
         if started:
             self.coef.adaptation_started()
-        if running != before["running"] and cycle != self.segment_start:
+        owner_change = running != before["running"] and cycle != self.segment_start
+        if owner_change:
             # a change of ownership clears the spare
             self.tables.clear(cycle)
+            self.owner_change = cycle
         self.running = running
+
+        decision = self.window is not None and cycle == self.window["period"].decision
+        dropped, clear = self.tloop.drop_check(cycle, self.excluded(), frozen, owner_change, running,
+                                               decision)
+        if clear and not owner_change:
+            self.tables.clear(cycle)
+        for job in dropped:
+            if job.state == PROGRAM:
+                # an aborted program leaves the spare partly written
+                self.tables.known[self.tables.spare_tables()] = False
+        if dropped:
+            self.wakes.add(cycle + 1)
+
+        if cycle in self.stuck_events:
+            self._exclude(cycle, self.stuck_events.pop(cycle), LOG_EXCLUDE_STUCK)
+        if self.hist_judge is not None and self.hist_judge[0] == cycle:
+            self._judge(cycle)
+        self._table_loop(cycle)
 
         window = self.window
         if window is not None:
             period = window["period"]
+            if cycle == period.settle0:
+                window["included"] = self.included()
+                window["lanemap"] = tuple(self.coef.lanemap)
+                window["mask"] = self.mask
             if cycle == period.slot(SNAP_READY):
                 self._solve_slot(window)
             if window["program"] and not running and cycle < period.slot(PROGRAM_END):
                 window["aborted"] = True
+            if cycle == period.slot(self.verdict_slot):
+                self._verdict(cycle, window)
             if cycle == period.slot(PROGRAM_END) and window["program"] and not window["aborted"]:
                 # an exception is raised in the cycle after the program budget ends
                 if window["proposal"].fault:
                     self._fault(cycle, FAULT_ARITHMETIC)
+            if cycle == period.decision - 1:
+                self._eligibility(cycle, period)
             if cycle == period.decision:
                 self._decision(cycle, window, before)
+                if self.tloop.settle(cycle):
+                    self.tables.clear(cycle)
+                # a confirmation shows from the decision point, and so does the free spare
+                self._table_loop(cycle)
 
         self._software_token(cycle, before)
         if self.requests.commits() and (frozen or started):
             self.requests = Requests()
             self.request_cycle = None
+
+    # exclusion mask
+
+    def _mask_after_edges(self):
+        mask = self.mask
+        for edge in sorted(self.mask_edges):
+            excluded, clear = self.mask_edges[edge]
+            mask = (mask & ~clear) | excluded
+        return mask
+
+    def _masks_seen(self, cycles):
+        # exclusion mask at the datapath input in each cycle, with the edges not yet applied
+        when = np.array([change[0] for change in self.mask_changes], dtype=np.int64)
+        values = np.array([change[1] for change in self.mask_changes], dtype=np.int64)
+        position = np.searchsorted(when, cycles, side="right") - 1
+        masks = np.where(position >= 0, values[np.maximum(position, 0)], 0)
+        for edge in sorted(self.mask_edges):
+            excluded, clear = self.mask_edges[edge]
+            masks = np.where(cycles > edge, (masks & ~clear) | excluded, masks)
+        return masks
+
+    def _apply_mask(self, cycle):
+        for edge in sorted(t for t in self.mask_edges if t < cycle):
+            excluded, clear = self.mask_edges.pop(edge)
+            mask = (self.mask & ~clear) | excluded
+            if mask != self.mask:
+                if mask & ~self.mask:
+                    self._irq(edge + 1, IRQ_EXCLUDE)
+                self.mask = mask
+                self.mask_changes.append((edge + 1, mask))
+                self.wakes.add(edge + 1)
+
+    def _exclude(self, cycle, channels, code):
+        # exclusion event in this cycle, shown by the mask from the next
+        keys = self.log.keys()
+        edge = self.mask_edges.setdefault(cycle, [0, 0])
+        new = [chan for chan in sorted(channels) if not (self.mask >> chan) & 1]
+        for chan in new:
+            edge[0] |= 1 << chan
+            self.log.raise_event(cycle, keys["exclusion"] + chan, code, chan)
+        self.exclusions.append((cycle, code, new))
+        after = (self.mask & ~edge[1]) | edge[0]
+        if new and bin(after).count("1") >= 2:
+            self._fault(cycle, FAULT_EXCLUSION, new[0])
+        self.wakes.add(cycle + 1)
+        self.wakes.add(cycle + 2)
+
+    def _mask_changed(self, first, last):
+        return any(first <= when <= last for when, _ in self.mask_changes)
+
+    # table loop
+
+    def _judge(self, cycle):
+        _, record, run_log2 = self.hist_judge
+        self.hist_judge = None
+        code = run_verdict(record, run_log2, self.cfg)
+        if code:
+            self.log.raise_event(cycle, self.log.keys()["run"], code, record.chan)
+        if record.capture:
+            return
+        if record.abandoned:
+            self.tloop.abandoned(cycle - 1)
+        else:
+            self.tloop.judged(cycle, code == 0)
+            self.wakes.add(cycle + 1)
+
+    def _spare_free(self, cycle):
+        return not self._spare_locked(cycle)
+
+    def _table_loop(self, cycle):
+        if self.program_start == cycle:
+            self.program_start = None
+            self._table_program(cycle)
+        job = self.tloop.spare_free(cycle, self._spare_free(cycle))
+        if job is not None:
+            self.program_start = cycle + 1
+            self.wakes.add(cycle + 1)
+
+    def _table_program(self, cycle):
+        job = self.tloop.job
+        if job is None or job.started:
+            return
+        build = self.build
+        per_channel = build.lanes_per_channel
+        if not self.hist.known.all():
+            raise AssertionError(f"table program at cycle {cycle} on histogram RAMs the model does not know")
+        lanes = [self.hist.rams[ram] for ram in range(per_channel)]
+        pairs, trace = table_pairs(build, lanes, self.hist.rams[per_channel],
+                                   TableJob(chan=job.chan, run_log2=job.run_log2, exc_min=job.exc_min,
+                                            ens_min=job.ens_min, smooth_shift=job.smooth_shift))
+        self.tables.locked = False
+        for pair in range(build.pairs):
+            self.tables.write(cycle, WRITER_SOLVER, pair, (int(pairs[pair][0]), int(pairs[pair][1])))
+        job.result = self.tables.verify(cycle)
+        # the program's own pass is not a software pass, and its timing is free
+        self.tables.busy_until = None
+        self.hist.known[:] = False
+        job.started = True
+        self.table_programs.append((cycle, job.chan, trace))
+
+    def _eligibility(self, cycle, period):
+        job = self.tloop.decision_ahead(period.decision, period.window_log2)
+        if job is None:
+            return
+        tables = self.tables
+        if job.started and tables.tag == WRITER_SOLVER:
+            job.result = tables.verify(cycle)
+            tables.busy_until = None
+        passed = (job.started and job.result == VERIFY_PASS and tables.verified
+                  and tables.tag == WRITER_SOLVER)
+        self.tloop.eligible(job, cycle, passed)
+        if not passed:
+            self._fault(cycle, FAULT_VERIFY, job.chan)
+
+    # verdict
+
+    def _verdict(self, cycle, window):
+        build = self.build
+        period = window["period"]
+        events = window["events"]
+        events.token = any(period.settle0 <= tap < cycle for tap in self.sw_token_taps)
+        events.exclusion = self._mask_changed(period.settle0 + 1, cycle - 1)
+        verdict = window_verdict(build, window["cfg"], window["snapshot"], window["included"],
+                                 period.window_log2, events, lanemap=window["lanemap"])
+        window["verdict"] = verdict
+        self._irq(cycle, IRQ_WINDOW)
+        if verdict.dead:
+            self._exclude(cycle, verdict.dead, LOG_EXCLUDE_DEAD)
 
     def _solve_slot(self, window):
         build = self.build
@@ -550,10 +1084,10 @@ class CoreModel:
             # a decision point restarts the limits of a waiting shadow commit
             self.commit_start = cycle + 1
         period = window["period"]
-        events = window["events"]
-        events.token = any(period.settle0 <= tap < cycle for tap in self.sw_token_taps)
-        verdict = window_verdict(build, window["cfg"], window["snapshot"], window["included"],
-                                 period.window_log2, events)
+        verdict = window["verdict"]
+        late = any(period.slot(self.verdict_slot) <= tap < cycle for tap in self.sw_token_taps)
+        if late and verdict.reason != LOG_WINDOW_GAP:
+            verdict = Verdict(False, LOG_WINDOW_TOKEN)
         proposal = window["proposal"]
         if proposal is not None and (proposal.fault or window["aborted"]):
             proposal = None
@@ -571,10 +1105,18 @@ class CoreModel:
         table_check = self.coef.check is not None and self.coef.check.table
         outcome = self.coef.decide(window["cfg"], before["running"], before["frozen"], verdict.valid,
                                    proposal, window["metric"], retire=sorted(retire),
-                                   excluded=[False] * build.channels, token_since_window_end=stale)
+                                   exclusion_changed=self._exclusion_seen(cycle),
+                                   excluded=self.excluded(self.mask_at(period.slot(LIMITS_START))),
+                                   table_chan=self.tloop.table_ready(cycle - 1),
+                                   token_since_window_end=stale)
         event = outcome.event
         if table_check and event.confirm:
             self.lock_changes.append(cycle)
+        self._coef_outcome(cycle, outcome)
+        job = self.tloop.arm(cycle, self.cfg, before["running"], before["frozen"],
+                             self.excluded(self.mask_at(cycle - 1)))
+        if job is not None:
+            self.hist_start = (cycle, job.start())
         self._event(cycle - 1, "verdict", f"{int(verdict.valid)} {verdict.reason:02x} {verdict.chan:x}")
         self._event(cycle, "decision", f"{event.row} {event.action} {int(event.confirm)}")
         if outcome.generation is not None:
@@ -610,6 +1152,28 @@ class CoreModel:
         if self._snapshots_enabled(cycle):
             self._snap_reads(cycle + 1)
 
+    def _exclusion_seen(self, cycle):
+        # mask changes seen up to cycle - 1 since the previous decision or software token
+        changed = self._mask_changed(self.mask_checked, cycle - 1)
+        self.mask_checked = cycle
+        return changed
+
+    def _coef_outcome(self, cycle, outcome):
+        event = outcome.event
+        if event.action in (coef_unit.ACTION_COMMIT, coef_unit.ACTION_TABLE):
+            self._irq(cycle, IRQ_COMMIT)
+        if event.rollback:
+            self._irq(cycle, IRQ_ROLLBACK)
+        if event.confirm:
+            self._irq(cycle, IRQ_CONFIRM)
+        if outcome.table_committed is not None and event.action == coef_unit.ACTION_TABLE:
+            self.tloop.swapped(outcome.table_committed)
+        if outcome.table_confirmed is not None:
+            self.tloop.confirmed(outcome.table_confirmed)
+        retired = [chan for chan, flag in enumerate(event.retire or []) if flag]
+        self.tloop.retired(retired)
+        self.wakes.add(cycle + 1)
+
     def _event(self, cycle, kind, text):
         self.events.append((cycle, kind, text))
 
@@ -632,6 +1196,7 @@ class CoreModel:
                 # a rollback, or a swap confirmed at its token, holds the lock until it has passed
                 self.lock_until = cycle + LOCK_HOLD
                 self.lock_changes.append(self.lock_until)
+                self.wakes.add(self.lock_until)
         self.generation = generation
         self.last_token = cycle
         self.token_cycles.append(cycle)
@@ -664,11 +1229,21 @@ class CoreModel:
         if earliest > cycle:
             self.wakes.add(earliest)
             return
-        outcome = self.coef.software_token(self.cfg, bypass, excluded=[False] * self.build.channels,
+        if self._exclusion_seen(cycle) and self.coef.check is not None:
+            self.coef.check.cancel = True
+        outcome = self.coef.software_token(self.cfg, bypass, excluded=self.excluded(self.mask_at(cycle - 1)),
                                            map_apply=waiting.map_apply, lanemap=waiting.lanemap,
                                            commit=waiting.commit, spare_commit=waiting.spare_commit,
                                            spare_chan=waiting.spare_chan)
         self._token(cycle, outcome.generation, software=True)
+        self._irq(cycle, IRQ_APPLIED)
+        if waiting.commits():
+            self._irq(cycle, IRQ_COMMIT)
+        if outcome.event.confirm:
+            self._irq(cycle, IRQ_CONFIRM)
+        if outcome.table_confirmed is not None:
+            self.tloop.confirmed(outcome.table_confirmed)
+        self.wakes.add(cycle + 1)
         if waiting.any():
             self.requests = Requests()
             self.request_cycle = None
@@ -706,6 +1281,7 @@ class CoreModel:
         if done is not None:
             self._taken(done)
         self.log.run_until(self.cycle + 64)
+        self.faults.advance(self.cycle + 64)
         return self.expected()
 
     def expected(self):
@@ -723,12 +1299,62 @@ class CoreModel:
         data = np.where(shown[:, None], z[:count], 0)
         return Expected(valid=shown, tuser=tuser, data=data, overrun=overrun)
 
+    def fifo(self):
+        return log_fifo(self.log.written, self.pops, self.overflow_clears, self.resets)
+
+    def irq_events(self):
+        irq = dict(self.irq)
+
+        def add(cycle, bit):
+            irq[cycle] = irq.get(cycle, 0) | (1 << bit)
+
+        for cycle in self.faults.rises:
+            add(cycle, IRQ_FAULT)
+        _, lost, kept = self.fifo()
+        for cycle in kept:
+            add(cycle, IRQ_LOG)
+        for cycle in lost:
+            add(cycle, IRQ_LOG_OVERFLOW)
+        return irq
+
     def event_lines(self):
         lines = list(self.events)
         for cycle, code, chan, index in self.log.written:
             lines.append((cycle, "log", f"{code:02x} {chan:x} {index}"))
+        for cycle, record in self.run_lines:
+            lines.append((cycle, "run", f"{int(record.capture)} {int(record.abandoned)} {record.cause:02x} "
+                                        f"{record.chan:x} {record.samples:x} {record.rail_low:x} "
+                                        f"{record.rail_high:x} {record.overrange:x} {record.distinct:x}"))
+        changes, lost, _ = self.fifo()
+        fifo_state = {}
+        for cycle, count, overflow, head in changes:
+            fifo_state[cycle] = (count, overflow, head)
+        for first, released in [(0, 0)] + self.resets:
+            fifo_state.setdefault(released, (0, False, None))
+        for cycle, (count, overflow, head) in sorted(fifo_state.items()):
+            text = f"{count} {int(overflow)}"
+            if head is not None:
+                code, chan, window = head
+                text += f" {code:02x} {chan:x} {window}"
+            lines.append((cycle, "fifo", text))
+        for cycle in lost:
+            lines.append((cycle, "lost", ""))
+        masks = {}
+        for cycle, mask in self.mask_changes:
+            masks[cycle] = mask
+        previous = None
+        for cycle, mask in sorted(masks.items()):
+            if mask != previous or any(released == cycle for _, released in self.resets) or cycle == 0:
+                lines.append((cycle, "exclude", f"{mask:x}"))
+            previous = mask
+        for cycle, mask in sorted(self.irq_events().items()):
+            if (mask >> IRQ_WINDOW) & 1:
+                lines.append((cycle, "done", ""))
+            mask &= ~(1 << IRQ_WINDOW)
+            if mask:
+                lines.append((cycle, "irq", f"{mask:x}"))
         lines.sort(key=lambda line: (line[0], EVENT_ORDER[line[1]]))
-        return [f"{kind} {cycle} {text}" for cycle, kind, text in lines]
+        return [f"{kind} {cycle} {text}".rstrip() for cycle, kind, text in lines]
 
 
 def drive(core, convert, frames, chunk=4096):

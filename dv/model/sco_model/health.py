@@ -13,6 +13,8 @@ LOG_WINDOW_BYPASS = 0x08
 LOG_WINDOW_TOKEN = 0x09
 LOG_WINDOW_EXCLUSION = 0x0A
 LOG_WINDOW_SPREAD = 0x0B
+LOG_RUN_FEW_CODES = 0x10
+LOG_RUN_RAIL = 0x11
 LOG_EXCLUDE_STUCK = 0x18
 LOG_EXCLUDE_DEAD = 0x19
 LOG_KIND_HOLD = 0x1A
@@ -46,6 +48,7 @@ class Verdict:
     valid: bool
     reason: int = 0
     chan: int = 0
+    dead: list = None
 
 
 @dataclass
@@ -54,6 +57,7 @@ class WindowEvents:
     token: bool = False
     bypass: bool = False
     parity_chan: int = None
+    exclusion: bool = False
 
 
 def slot_moments(build, full, window_log2):
@@ -92,7 +96,28 @@ def snapshot_reason(build, cfg, full, flags, included, window_log2):
     return 0
 
 
-def window_verdict(build, cfg, snapshot, included, window_log2, events):
+def dead_test(build, cfg, full, included, window_log2):
+    """Dead candidate slots and whether the other slots agree, for a window that passed reasons
+    1 to 10. Returns (candidates, agree); candidates is empty for a valid window."""
+    members = [s for s in range(build.channels) if included[s]]
+    if not members:
+        return [], False
+    means, variances = slot_moments(build, full, window_log2)
+    largest = max(variances[s] for s in members)
+    candidates = [s for s in members if variances[s] << cfg["dead_shift"] < largest]
+    if not candidates:
+        return [], False
+    rest = [s for s in members if s not in candidates]
+    total = sum(means[s] for s in rest)
+    limit = len(rest) * cfg["plaus_offset"] << (20 - build.code_width)
+    agree = all((largest - variances[s]) << 16 <= cfg["plaus_gain"] * largest
+                and abs(len(rest) * means[s] - total) <= limit for s in rest)
+    return candidates, agree
+
+
+def window_verdict(build, cfg, snapshot, included, window_log2, events, lanemap=None):
+    """Verdict of a window. ``events.exclusion`` marks reason 5. A verdict that excludes dead
+    channels lists them in ``dead`` (channels, not slots)."""
     if events.gap:
         return Verdict(False, LOG_WINDOW_GAP)
     if events.token:
@@ -101,16 +126,53 @@ def window_verdict(build, cfg, snapshot, included, window_log2, events):
         return Verdict(False, LOG_WINDOW_BYPASS)
     if events.parity_chan is not None:
         return Verdict(False, LOG_WINDOW_PARITY, events.parity_chan)
+    if events.exclusion:
+        return Verdict(False, LOG_WINDOW_EXCLUSION)
     reason = snapshot_reason(build, cfg, snapshot.full, snapshot.flags, included, window_log2)
     if reason:
         return Verdict(False, reason)
-    return Verdict(True)
+    lanemap = list(range(build.channels)) if lanemap is None else list(lanemap)
+    candidates, agree = dead_test(build, cfg, snapshot.full, included, window_log2)
+    if not candidates:
+        return Verdict(True)
+    if not agree:
+        return Verdict(False, LOG_WINDOW_SPREAD, lanemap[candidates[0]])
+    return Verdict(False, LOG_WINDOW_EXCLUSION, 0, dead=sorted(lanemap[s] for s in candidates))
+
+
+def run_verdict(record, run_log2, cfg):
+    """Log code of a run at its judgement, 0 for a valid run."""
+    if record.abandoned:
+        return record.cause
+    if record.distinct < cfg["distinct_min"]:
+        return LOG_RUN_FEW_CODES
+    shift = run_log2 - cfg["rail_shift"]
+    if record.rail_low + record.rail_high > (1 << shift if shift >= 0 else 0):
+        return LOG_RUN_RAIL
+    return 0
+
+
+def stuck_channels(stuck, lane_chan, excluded, channels):
+    """Channels that the stuck rule excludes, from one registered cycle of stuck flags and the
+    channel field of every lane, whether or not they are excluded already. ``excluded`` is a
+    bool per channel."""
+    stuck = [bool(s) for s in stuck]
+    found = []
+    for chan in range(channels):
+        lanes = [lane for lane, c in enumerate(lane_chan) if c == chan]
+        if not lanes or not all(stuck[lane] for lane in lanes):
+            continue
+        if any(not stuck[lane] for lane, c in enumerate(lane_chan) if c != chan and not excluded[c]):
+            found.append(chan)
+    return found
 
 
 class FaultRegister:
     """FAULT bits. Events and clears of cycle t act at the edge that ends t."""
 
     def __init__(self):
+        # cycles in which a bit first reads 1, kept through resets
+        self.rises = []
         self.reset()
 
     def reset(self):
@@ -127,7 +189,10 @@ class FaultRegister:
         # bits as seen in cycle
         for edge in sorted(t for t in self.edges if t < cycle):
             events, clear = self.edges.pop(edge)
+            before = self.bits
             self.bits = (self.bits & ~clear) | events
+            if self.bits & ~before:
+                self.rises.append(edge + 1)
         return self.bits
 
     @property
@@ -209,3 +274,59 @@ class EventLog:
                 code, chan = self.pending.pop(key)
                 self.written.append((cycle, code, chan, self.window_index(cycle)))
             self.cursor = cycle + 1
+
+
+LOG_DEPTH = 32
+
+
+def log_fifo(pushes, pops, overflow_clears, resets=()):
+    """The fault log FIFO from the entries written (cycle, code, chan, window), the cycles of
+    log_pop_i and log_overflow_clear_i and the reset spans (first, released).
+
+    Returns the state changes (cycle, count, overflow, head) as seen from that cycle on, the
+    cycles of log_lost_o and the cycles of the pushes that were kept.
+    """
+    events = {}
+    for cycle, code, chan, window in pushes:
+        events.setdefault(cycle, [None, False, False])[0] = (code, chan, window)
+    for cycle in pops:
+        events.setdefault(cycle, [None, False, False])[1] = True
+    for cycle in overflow_clears:
+        events.setdefault(cycle, [None, False, False])[2] = True
+    resets = sorted(resets)
+
+    entries = []
+    overflow = False
+    changes = []
+    lost = []
+    kept = []
+    state = (0, False, None)
+    reset_index = 0
+    for cycle in sorted(events):
+        while reset_index < len(resets) and resets[reset_index][0] <= cycle:
+            entries, overflow = [], False
+            released = resets[reset_index][1]
+            changes.append((released, 0, False, None))
+            state = (0, False, None)
+            reset_index += 1
+        push, pop, clear = events[cycle]
+        popped = pop and len(entries) > 0
+        dropped = False
+        if push is not None:
+            if len(entries) < LOG_DEPTH or popped:
+                entries.append(push)
+                kept.append(cycle)
+            else:
+                dropped = True
+                lost.append(cycle)
+        if popped:
+            entries.pop(0)
+        if dropped:
+            overflow = True
+        elif clear:
+            overflow = False
+        now = (len(entries), overflow, entries[0] if entries else None)
+        if now != state:
+            changes.append((cycle + 1, *now))
+            state = now
+    return changes, lost, kept

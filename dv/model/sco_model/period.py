@@ -18,6 +18,7 @@ VERDICT_BUDGET = 1024
 PROGRAM_END = 3584
 SW_GUARD = 29
 INDEX_MASK = 0xFFFF
+HIST_LEAD = 26
 
 
 @dataclass
@@ -57,6 +58,10 @@ class Period:
 
     def slot(self, count):
         return self.solve_start + count
+
+    def ahead_accum(self, cycle):
+        # the frame at the ingress output in this cycle is an accumulation frame at the tap
+        return self.accum_first <= cycle + HIST_LEAD <= self.window_last
 
     def state(self, cycle):
         # period_t of the tap frame in this cycle, for cycles from wait_start to transit_last

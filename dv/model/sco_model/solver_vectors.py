@@ -22,7 +22,7 @@ CFG_FIELDS = (
 )
 
 
-def corrected_frames(build, plant, signal, generation, first_frame, count):
+def corrected_frames(build, plant, signal, generation, first_frame, count, excluded_slots=()):
     lanes = build.lanes
     codes, overrange = plant.convert(signal, first_frame * lanes, count * lanes,
                                      lanemap=generation.lanemap)
@@ -31,8 +31,10 @@ def corrected_frames(build, plant, signal, generation, first_frame, count):
     offset, gain = generation.lane_offset_gain(build)
     fine = (codes - build.mid_code) * (1 << FRAC_BITS)
     y = offset_gain(build, fine, offset[None, :], gain[None, :])
+    excluded = np.isin(np.arange(lanes) % build.channels, list(excluded_slots))
     y = skew_correct(y, np.ones(count, dtype=bool), np.broadcast_to(generation.lane_skew(build),
-                                                                      y.shape))
+                                                                      y.shape),
+                     np.broadcast_to(excluded, y.shape))
     return y, overrange
 
 
@@ -40,8 +42,9 @@ def plant_snapshot(build, plant, signal, generation, window_log2, included_slots
                    var_k=8):
     """Snapshot of one window of the plant, corrected with ``generation``."""
     frames = 1 << window_log2
+    excluded = [slot for slot in range(build.channels) if not included_slots[slot]]
     y, overrange = corrected_frames(build, plant, signal, generation, first_frame,
-                                    frames + SETTLE)
+                                    frames + SETTLE, excluded)
     previous = (int(y[SETTLE - 1, build.lanes - 2]), int(y[SETTLE - 1, build.lanes - 1]), True)
     return window_snapshot(build, y[SETTLE:], np.ones(frames, dtype=bool), overrange[SETTLE:],
                            window_log2, included_slots, previous=previous, var_k=var_k)

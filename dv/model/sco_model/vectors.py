@@ -51,6 +51,9 @@ def main(argv=None):
     parser.add_argument("--out", required=True, help="output folder")
     args = parser.parse_args(argv)
 
+    if "scenario" in load_case(args.case):
+        from . import regs_vectors
+        return regs_vectors.main(["--build", args.build, "--case", args.case, "--out", args.out])
     if load_case(args.case).get("level") == "solver":
         from . import solver_vectors
         return solver_vectors.main(["--build", args.build, "--case", args.case, "--out", args.out])

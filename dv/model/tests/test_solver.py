@@ -375,8 +375,6 @@ def test_double_link_converges_without_ramp():
     assert abs(ramp) < 0.05
 
 
-@pytest.mark.xfail(strict=True, reason="the skew differentiator reads the stuck channel's samples, "
-                   "so the correction of its neighbours feeds its code back into the gaps")
 def test_double_link_through_datapath_correction():
     error = iterate_skew({5: 2100}, 6, datapath=True)
     rms_ps = np.sqrt(np.mean(error ** 2)) / 65536 / 12.8e9 * 1e12
