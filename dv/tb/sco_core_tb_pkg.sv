@@ -12,7 +12,13 @@ package sco_core_tb_pkg;
     CORE_CTRL,
     CORE_SWREQ,
     CORE_SHADOW,
-    CORE_FCLEAR
+    CORE_FCLEAR,
+    CORE_XCLEAR,
+    CORE_LPOP,
+    CORE_LCLEAR,
+    CORE_CAPTURE,
+    CORE_HREAD,
+    CORE_HWRITE
   } core_command_e;
 
   typedef enum {
@@ -22,7 +28,13 @@ package sco_core_tb_pkg;
     EVENT_LOG,
     EVENT_SNAP,
     EVENT_BANK,
-    EVENT_STATUS
+    EVENT_STATUS,
+    EVENT_RUN,
+    EVENT_FIFO,
+    EVENT_LOST,
+    EVENT_EXCLUDE,
+    EVENT_DONE,
+    EVENT_IRQ
   } event_e;
 
   typedef enum logic [1:0] {
@@ -40,6 +52,11 @@ package sco_core_tb_pkg;
     sw_req_t       request;
     shadow_wr_t    shadow;
     logic [NUM_FAULTS-1:0] mask;
+    logic [NUM_CHANNELS-1:0] exclude;
+    chan_t         chan;
+    hist_req_t     hist;
+    bit            has_word;
+    logic [HIST_WORD_W-1:0] word;
   endclass
 
   // one events.txt line
@@ -65,6 +82,12 @@ package sco_core_tb_pkg;
     logic        frozen;
     logic        check;
     logic [NUM_FAULTS-1:0] fault;
+    hist_run_t   run;
+    int          count;
+    logic        overflow;
+    log_entry_t  head;
+    logic [NUM_CHANNELS-1:0] excluded;
+    logic [NUM_IRQ-1:0] irq;
   endclass
 
   // sets one field of the configuration by its lower-case name
@@ -209,7 +232,8 @@ package sco_core_tb_pkg;
         if (tokens.size() == 0 || tokens[0].getc(0) == "#") begin
           continue;
         end
-        if (tokens[0] inside {"cfg", "ctrl", "swreq", "shadow", "fclear"}) begin
+        if (tokens[0] inside {"cfg", "ctrl", "swreq", "shadow", "fclear", "xclear", "lpop",
+                              "lclear", "capture", "hread", "hwrite"}) begin
           command = parse_core_command(tokens);
         end else begin
           command = parse_command(tokens);
@@ -296,6 +320,59 @@ package sco_core_tb_pkg;
             reason = "bad fclear line";
           end else begin
             command.mask = value[0][NUM_FAULTS-1:0];
+          end
+        end
+        "xclear": begin
+          command.core_kind = CORE_XCLEAR;
+          if (count != 1 || !hex_fields(tokens, 1, 1, NUM_CHANNELS, value)) begin
+            reason = "bad xclear line";
+          end else begin
+            command.exclude = value[0][NUM_CHANNELS-1:0];
+          end
+        end
+        "lpop": begin
+          command.core_kind = CORE_LPOP;
+          if (count != 0) begin
+            reason = "bad lpop line";
+          end
+        end
+        "lclear": begin
+          command.core_kind = CORE_LCLEAR;
+          if (count != 0) begin
+            reason = "bad lclear line";
+          end
+        end
+        "capture": begin
+          command.core_kind = CORE_CAPTURE;
+          if (count != 1 || !hex_fields(tokens, 1, 1, CHAN_W, value)) begin
+            reason = "bad capture line";
+          end else begin
+            command.chan = chan_t'(value[0]);
+          end
+        end
+        "hread", "hwrite": begin
+          bit write;
+          write = tokens[0] == "hwrite";
+          command.core_kind = write ? CORE_HWRITE : CORE_HREAD;
+          if (!(count == 3 || (!write && count == 2))
+              || !hex_fields(tokens, 1, 1, HIST_RAM_W, value)
+              || !hex_fields(tokens, 2, 1, PAIR_W, value)
+              || (count == 3 && !hex_fields(tokens, 3, 1, HIST_WORD_W, value))
+              || value[0] >= NUM_HIST_RAMS) begin
+            reason = $sformatf("bad %s line", tokens[0]);
+          end else begin
+            command.hist = '0;
+            command.hist.valid = 1'b1;
+            command.hist.write = write;
+            command.hist.ram = hist_ram_t'(value[0]);
+            command.hist.pair = pair_t'(value[1]);
+            command.has_word = count == 3;
+            if (count == 3) begin
+              command.word = value[2][HIST_WORD_W-1:0];
+              if (write) begin
+                command.hist.wdata = value[2][HIST_WORD_W-1:0];
+              end
+            end
           end
         end
         default: begin
@@ -441,6 +518,69 @@ package sco_core_tb_pkg;
             item.fault = value[3][NUM_FAULTS-1:0];
           end
         end
+        "run": begin
+          item.kind = EVENT_RUN;
+          ok = ok && count == 9 && hex_fields(tokens, 2, 2, 1, value)
+              && hex_fields(tokens, 4, 1, $bits(log_code_e), value)
+              && hex_fields(tokens, 5, 1, CHAN_W, value)
+              && hex_fields(tokens, 6, 5, HIST_COUNT_W, value);
+          if (ok) begin
+            item.run = '0;
+            item.run.done = 1'b1;
+            item.run.capture = value[0][0];
+            item.run.abandoned = value[1][0];
+            item.run.cause = log_code_e'(value[2]);
+            item.run.chan = chan_t'(value[3]);
+            item.run.samples = hist_count_t'(value[4]);
+            item.run.rail_low = hist_count_t'(value[5]);
+            item.run.rail_high = hist_count_t'(value[6]);
+            item.run.overrange = hist_count_t'(value[7]);
+            item.run.distinct = hist_count_t'(value[8]);
+          end
+        end
+        "fifo": begin
+          item.kind = EVENT_FIFO;
+          ok = ok && (count == 2 || count == 5) && decimal_field(tokens[2], 0, LOG_DEPTH, number);
+          item.count = int'(number);
+          ok = ok && hex_fields(tokens, 3, 1, 1, value);
+          if (ok) begin
+            item.overflow = value[0][0];
+            item.head = '0;
+          end
+          if (ok && count == 5) begin
+            ok = hex_fields(tokens, 4, 1, $bits(log_code_e), value)
+                && hex_fields(tokens, 5, 1, CHAN_W, value)
+                && decimal_field(tokens[6], 0, (longint'(1) << WINDOW_INDEX_W) - 1, number);
+            if (ok) begin
+              item.head.code = log_code_e'(value[1]);
+              item.head.chan = chan_t'(value[2]);
+              item.head.window = WINDOW_INDEX_W'(number);
+            end
+          end
+          ok = ok && (count == 5) == (item.count != 0);
+        end
+        "lost": begin
+          item.kind = EVENT_LOST;
+          ok = ok && count == 0;
+        end
+        "done": begin
+          item.kind = EVENT_DONE;
+          ok = ok && count == 0;
+        end
+        "exclude": begin
+          item.kind = EVENT_EXCLUDE;
+          ok = ok && count == 1 && hex_fields(tokens, 2, 1, NUM_CHANNELS, value);
+          if (ok) begin
+            item.excluded = value[0][NUM_CHANNELS-1:0];
+          end
+        end
+        "irq": begin
+          item.kind = EVENT_IRQ;
+          ok = ok && count == 1 && hex_fields(tokens, 2, 1, NUM_IRQ, value);
+          if (ok) begin
+            item.irq = value[0][NUM_IRQ-1:0];
+          end
+        end
         default: begin
           bad_line("events.txt", events_line, $sformatf("unknown event %s", tokens[0]));
           return null;
@@ -557,6 +697,12 @@ package sco_core_tb_pkg;
     coef_bank_t    lastgood;
     logic          taken;
     logic          cancel;
+    hist_run_t     hist_run;
+    log_entry_t    log_head;
+    logic [LOG_COUNT_W-1:0] log_count;
+    logic          log_overflow;
+    logic [NUM_IRQ-1:0] irq;
+    spare_status_t spare_status;
   } core_outputs_t;
 
   // checks every events.txt line in its cycle, and the absence of the pulsed events elsewhere
@@ -571,6 +717,14 @@ package sco_core_tb_pkg;
     int             tokens;
     int             decisions;
     int             log_entries;
+    int             runs;
+    int             state_checks;
+
+    // the extended format starts with its state lines after the power-on reset
+    bit             extended;
+    sco_core_event  fifo_state;
+    sco_core_event  exclude_state;
+    logic           verdict_done_q;
 
     function new(string directory, sco_tally tally, sco_core_reader reader);
       this.directory = directory;
@@ -602,6 +756,12 @@ package sco_core_tb_pkg;
           tally.fail($sformatf("%s is out of cycle order", where(lookahead, cycle)));
         end else if (lookahead.kind == EVENT_SNAP) begin
           snaps.push(lookahead, absolute);
+        end else if (lookahead.kind == EVENT_FIFO) begin
+          fifo_state = lookahead;
+          extended = 1'b1;
+        end else if (lookahead.kind == EVENT_EXCLUDE) begin
+          exclude_state = lookahead;
+          extended = 1'b1;
         end else begin
           current.push_back(lookahead);
         end
@@ -685,10 +845,73 @@ package sco_core_tb_pkg;
             return 1'b0;
           end
         end
+        EVENT_RUN: begin
+          runs++;
+          if (seen.hist_run !== item.run) begin
+            tally.report($sformatf("%s expected %s seen %s", where(item, cycle),
+                                   run_text(item.run), run_text(seen.hist_run)));
+            return 1'b0;
+          end
+        end
+        EVENT_DONE: begin
+          if (seen.verdict.done !== 1'b1 || verdict_done_q !== 1'b0) begin
+            tally.report($sformatf("%s verdict_o.done %b, %b in the cycle before", where(item, cycle),
+                                   seen.verdict.done, verdict_done_q));
+            return 1'b0;
+          end
+        end
+        EVENT_LOST: begin
+          // the core shows a dropped entry through its interrupt event only
+          if (seen.irq[IRQ_LOG_OVERFLOW] !== 1'b1) begin
+            tally.report($sformatf("%s irq_event_o %b without the overflow bit", where(item, cycle),
+                                   seen.irq));
+            return 1'b0;
+          end
+        end
         default: begin
         end
       endcase
       return 1'b1;
+    endfunction
+
+    function string run_text(hist_run_t run);
+      return $sformatf("done %b capture %b abandoned %b cause %h chan %0d totals %h %h %h %h %h",
+                       run.done, run.capture, run.abandoned, run.cause, run.chan, run.samples,
+                       run.rail_low, run.rail_high, run.overrange, run.distinct);
+    endfunction
+
+    // fifo and exclude lines hold until the next line of their kind
+    function void check_states(core_outputs_t seen, longint cycle);
+      bit ok;
+      if (fifo_state != null) begin
+        ok = seen.log_count === LOG_COUNT_W'(fifo_state.count)
+            && seen.log_overflow === fifo_state.overflow
+            && (fifo_state.count == 0 || seen.log_head === fifo_state.head);
+        if (!ok) begin
+          tally.report($sformatf("%s expected count %0d overflow %b head %h %0d %0d seen count %0d overflow %b head %h %0d %0d",
+                                 where(fifo_state, cycle), fifo_state.count, fifo_state.overflow,
+                                 fifo_state.head.code, fifo_state.head.chan,
+                                 fifo_state.head.window, seen.log_count, seen.log_overflow,
+                                 seen.log_head.code, seen.log_head.chan, seen.log_head.window));
+        end
+        state_checks++;
+        tally.record(ok);
+      end
+      if (exclude_state != null) begin
+        ok = seen.status.excluded === exclude_state.excluded;
+        if (!ok) begin
+          tally.report($sformatf("%s expected mask %h seen %h", where(exclude_state, cycle),
+                                 exclude_state.excluded, seen.status.excluded));
+        end
+        state_checks++;
+        tally.record(ok);
+      end
+    endfunction
+
+    function void restart();
+      fifo_state = null;
+      exclude_state = null;
+      verdict_done_q = 1'b0;
     endfunction
 
     // events due in a reset cycle cannot be seen
@@ -703,17 +926,55 @@ package sco_core_tb_pkg;
       bit has_token;
       bit has_decision;
       bit has_log;
+      bit has_run;
+      bit has_done;
+      logic [NUM_IRQ-1:0] irq_expected;
+      logic [NUM_IRQ-1:0] irq_other;
+      logic window_rise;
       has_token = 1'b0;
       has_decision = 1'b0;
       has_log = 1'b0;
+      has_run = 1'b0;
+      has_done = 1'b0;
+      irq_expected = '0;
       foreach (current[index]) begin
         has_token |= current[index].kind == EVENT_TOKEN;
         has_decision |= current[index].kind == EVENT_DECISION;
         has_log |= current[index].kind == EVENT_LOG;
+        has_run |= current[index].kind == EVENT_RUN;
+        has_done |= current[index].kind == EVENT_DONE;
+        if (current[index].kind == EVENT_IRQ) begin
+          irq_expected |= current[index].irq;
+          continue;
+        end
         checked++;
         tally.record(check_one(current[index], seen, cycle));
       end
       current.delete();
+
+      // histogram runs, the log readout, the mask and the interrupt events
+      window_rise = seen.verdict.done === 1'b1 && verdict_done_q !== 1'b1;
+      verdict_done_q = seen.verdict.done;
+      if (extended) begin
+        check_states(seen, cycle);
+        if (!has_run && seen.hist_run.done !== 1'b0) begin
+          tally.fail($sformatf("%s cycle %0d hist_run_o.done %b with no run event", directory,
+                               cycle, seen.hist_run.done));
+        end
+        irq_expected[IRQ_WINDOW] = has_done;
+        irq_other = irq_expected;
+        if (seen.irq !== irq_other) begin
+          tally.report($sformatf("%s cycle %0d irq_event_o expected %b seen %b", directory, cycle,
+                                 irq_other, seen.irq));
+          tally.record(1'b0);
+        end else if (irq_other != '0) begin
+          tally.record(1'b1);
+        end
+      end
+      if (!has_done && window_rise) begin
+        tally.fail($sformatf("%s cycle %0d verdict_o.done rises with no done event", directory,
+                             cycle));
+      end
       if (!has_token && seen.token !== 1'b0) begin
         tally.fail($sformatf("%s cycle %0d token_o %b with no token event", directory, cycle,
                              seen.token));
@@ -760,6 +1021,11 @@ package sco_core_tb_pkg;
     shadow_wr_t         shadow;
     logic [NUM_FAULTS-1:0] fault_clear;
     stats_req_t         snap_request;
+    logic [NUM_CHANNELS-1:0] exclude_clear;
+    logic               log_pop;
+    logic               log_clear;
+    hist_start_t        capture_start;
+    hist_req_t          hist_request;
     lanemap_t           lanemap;
     sco_command         flips[$];
     sco_expected_frame  entry;
@@ -777,6 +1043,18 @@ package sco_core_tb_pkg;
     longint             offset_bound;
     longint             gain_bound;
     longint             skew_bound;
+
+    // histogram port reads and the verified spare behind every table that becomes valid
+    typedef struct {
+      longint                 cycle;
+      int                     line;
+      logic [HIST_WORD_W-1:0] word;
+    } hist_due_t;
+    hist_due_t          hist_reads[$];
+    int                 hist_compared;
+    generation_t        newest;
+    spare_status_t      spare_status_q;
+    int                 swap_checks;
 
     function new(string directory);
       this.directory = directory;
@@ -799,6 +1077,7 @@ package sco_core_tb_pkg;
       shadow = '0;
       fault_clear = '0;
       lanemap = lanemap_identity();
+      newest = generation_reset();
       widen_bounds();
     endfunction
 
@@ -864,6 +1143,9 @@ package sco_core_tb_pkg;
       snaps.abort();
       request = '0;
       lanemap = lanemap_identity();
+      newest = generation_reset();
+      hist_reads.delete();
+      events.restart();
     endfunction
 
     function bit allowed(sco_command command);
@@ -892,6 +1174,11 @@ package sco_core_tb_pkg;
       overrange_clear = 1'b0;
       shadow = '0;
       fault_clear = '0;
+      exclude_clear = '0;
+      log_pop = 1'b0;
+      log_clear = 1'b0;
+      capture_start = '0;
+      hist_request = '0;
       flips.delete();
       entry = null;
       first_after_reset = 1'b0;
@@ -1044,9 +1331,76 @@ package sco_core_tb_pkg;
         CORE_FCLEAR: begin
           fault_clear = command.mask;
         end
+        CORE_XCLEAR: begin
+          exclude_clear = command.exclude;
+        end
+        CORE_LPOP: begin
+          log_pop = 1'b1;
+        end
+        CORE_LCLEAR: begin
+          log_clear = 1'b1;
+        end
+        CORE_CAPTURE: begin
+          capture_start.valid = 1'b1;
+          capture_start.capture = 1'b1;
+          capture_start.chan = command.chan;
+          capture_start.run_log2 = cfg.run_log2;
+        end
+        CORE_HREAD, CORE_HWRITE: begin
+          hist_due_t due;
+          if (hist_request.valid) begin
+            reader.bad_line("stim.txt", command.line, "second histogram request before a frame");
+          end
+          hist_request = command.hist;
+          if (command.core_kind == CORE_HREAD && command.has_word) begin
+            due.cycle = cycle + longint'(HIST_READ_LATENCY);
+            due.line = command.line;
+            due.word = command.word;
+            hist_reads.push_back(due);
+          end
+        end
         default: begin
         end
       endcase
+    endfunction
+
+    function void sample_hist(logic busy, hist_rsp_t response);
+      bit ok;
+      hist_due_t due;
+      if (hist_reads.size() == 0 || hist_reads[0].cycle != cycle) begin
+        return;
+      end
+      due = hist_reads.pop_front();
+      ok = response.valid === 1'b1 && response.rdata === due.word;
+      if (!ok) begin
+        tally.report($sformatf("%s stim.txt:%0d hread cycle %0d expected %h seen valid %b %h (busy %b)",
+                               directory, due.line, relative_cycle(), due.word, response.valid,
+                               response.rdata, busy));
+      end
+      hist_compared++;
+      tally.record(ok);
+    endfunction
+
+    // a set that a token makes valid must have been the verified spare, or come back by rollback
+    function void check_swap(core_outputs_t seen);
+      logic [NUM_SETS-1:0] raised;
+      bit rollback;
+      bit ok;
+      raised = seen.generation.tblmap.valid & ~newest.tblmap.valid;
+      rollback = seen.event_seen.rollback === 1'b1 || (seen.event_seen.decision === 1'b1
+                                                       && seen.event_seen.action == ACTION_ROLLBACK);
+      if (raised == '0 || rollback) begin
+        return;
+      end
+      ok = raised == (NUM_SETS'(1) << newest.tblmap.spare) && spare_status_q.verified === 1'b1
+          && spare_status_q.result === VERIFY_PASS;
+      if (!ok) begin
+        tally.report($sformatf("%s cycle %0d token makes sets %b valid from spare %0d with spare verified %b result %0d the cycle before",
+                               directory, relative_cycle(), raised, newest.tblmap.spare,
+                               spare_status_q.verified, spare_status_q.result));
+      end
+      swap_checks++;
+      tally.record(ok);
     endfunction
 
     function bit port_enable();
@@ -1073,7 +1427,10 @@ package sco_core_tb_pkg;
         lanemap = seen.generation.lanemap;
         spare.disturb(cycle);
         check_invariants(seen.generation);
+        check_swap(seen);
+        newest = seen.generation;
       end
+      spare_status_q = seen.spare_status;
       if (seen.taken === 1'b1 || seen.cancel === 1'b1) begin
         request = '0;
         taken += seen.taken === 1'b1;
@@ -1092,7 +1449,8 @@ package sco_core_tb_pkg;
 
     function bit finished();
       return stim_done && reset_remaining == 0 && sync_remaining == 0 && stream.idle()
-          && spare.idle() && counters.idle() && snaps.idle() && events.idle();
+          && spare.idle() && counters.idle() && snaps.idle() && events.idle()
+          && hist_reads.size() == 0;
     endfunction
 
     function bit stalled(int unsigned limit);
@@ -1111,10 +1469,11 @@ package sco_core_tb_pkg;
       reader.close();
       reader.close_events();
       capture.close();
-      $display("%s: %0d frames, %0d compared, %0d counter checks, %0d resets, %0d events (%0d tokens, %0d decisions, %0d log entries), %0d snapshot reads, %0d requests taken, %0d cancelled, %0d invariant checks",
+      $display("%s: %0d frames, %0d compared, %0d counter checks, %0d resets, %0d events (%0d tokens, %0d decisions, %0d log entries, %0d runs), %0d state checks, %0d snapshot reads, %0d histogram reads, %0d requests taken, %0d cancelled, %0d invariant checks, %0d table swaps checked",
                directory, frames, stream.compared, counters.compared, resets, events.checked,
-               events.tokens, events.decisions, events.log_entries, snaps.compared, taken,
-               cancelled, invariant_checks);
+               events.tokens, events.decisions, events.log_entries, events.runs,
+               events.state_checks, snaps.compared, hist_compared, taken, cancelled,
+               invariant_checks, swap_checks);
       tally.summary();
       return tally.failed == 0;
     endfunction

@@ -56,6 +56,18 @@ module tb_core;
   verdict_t                          verdict;
   coef_event_t                       coef_event;
   log_event_t                        log_entry;
+  logic [NUM_CHANNELS-1:0]           exclude_clear;
+  logic                              log_pop;
+  logic                              log_overflow_clear;
+  log_entry_t                        log_head;
+  logic [LOG_COUNT_W-1:0]            log_count;
+  logic                              log_overflow;
+  hist_start_t                       hist_capture;
+  hist_req_t                         hist_req;
+  hist_rsp_t                         hist_rsp;
+  hist_run_t                         hist_run;
+  logic                              hist_busy;
+  logic [NUM_IRQ-1:0]                irq_event;
 
   sco_core_bench bench;
   logic [NUM_CHANNELS-1:0] parity_history [HISTORY_DEPTH];
@@ -75,46 +87,58 @@ module tb_core;
   );
 
   sco_core dut (
-    .clk_i            (clk),
-    .rst_ni           (rst_sync_n),
-    .adc_valid_i      (adc_valid),
-    .adc_code_i       (adc_code),
-    .adc_ovr_i        (adc_ovr),
-    .m_axis_tvalid_o  (tvalid),
-    .m_axis_tready_i  (tready),
-    .m_axis_tdata_o   (tdata),
-    .m_axis_tuser_o   (tuser),
-    .cfg_i            (cfg),
-    .ctrl_i           (ctrl),
-    .sw_req_i         (sw_req),
-    .sw_taken_o       (sw_taken),
-    .sw_cancel_o      (sw_cancel),
-    .shadow_wr_i      (shadow_wr),
-    .fault_clear_i    (fault_clear),
-    .overrange_clear_i(overrange_clear),
-    .snap_req_i       (snap_req),
-    .snap_gnt_o       (snap_gnt),
-    .snap_rsp_o       (snap_rsp),
-    .tbl_req_i        (tbl_req),
-    .tbl_ready_o      (tbl_ready),
-    .tbl_rsp_o        (tbl_rsp),
-    .tbl_refused_o    (tbl_refused),
-    .spare_clear_i    (spare_clear),
-    .verify_start_i   (verify_start),
-    .spare_status_o   (spare_status),
-    .stuck_o          (stuck),
-    .overrange_count_o(overrange_count),
-    .parity_chan_o    (parity_chan),
-    .overrun_o        (overrun),
-    .status_o         (status),
-    .generation_o     (generation),
-    .shadow_o         (shadow),
-    .active_o         (active),
-    .lastgood_o       (lastgood),
-    .token_o          (token),
-    .verdict_o        (verdict),
-    .event_o          (coef_event),
-    .log_o            (log_entry)
+    .clk_i               (clk),
+    .rst_ni              (rst_sync_n),
+    .adc_valid_i         (adc_valid),
+    .adc_code_i          (adc_code),
+    .adc_ovr_i           (adc_ovr),
+    .m_axis_tvalid_o     (tvalid),
+    .m_axis_tready_i     (tready),
+    .m_axis_tdata_o      (tdata),
+    .m_axis_tuser_o      (tuser),
+    .cfg_i               (cfg),
+    .ctrl_i              (ctrl),
+    .sw_req_i            (sw_req),
+    .sw_taken_o          (sw_taken),
+    .sw_cancel_o         (sw_cancel),
+    .shadow_wr_i         (shadow_wr),
+    .fault_clear_i       (fault_clear),
+    .overrange_clear_i   (overrange_clear),
+    .snap_req_i          (snap_req),
+    .snap_gnt_o          (snap_gnt),
+    .snap_rsp_o          (snap_rsp),
+    .tbl_req_i           (tbl_req),
+    .tbl_ready_o         (tbl_ready),
+    .tbl_rsp_o           (tbl_rsp),
+    .tbl_refused_o       (tbl_refused),
+    .spare_clear_i       (spare_clear),
+    .verify_start_i      (verify_start),
+    .spare_status_o      (spare_status),
+    .stuck_o             (stuck),
+    .overrange_count_o   (overrange_count),
+    .parity_chan_o       (parity_chan),
+    .overrun_o           (overrun),
+    .status_o            (status),
+    .generation_o        (generation),
+    .shadow_o            (shadow),
+    .active_o            (active),
+    .lastgood_o          (lastgood),
+    .token_o             (token),
+    .verdict_o           (verdict),
+    .event_o             (coef_event),
+    .log_o               (log_entry),
+    .exclude_clear_i     (exclude_clear),
+    .log_pop_i           (log_pop),
+    .log_overflow_clear_i(log_overflow_clear),
+    .log_head_o          (log_head),
+    .log_count_o         (log_count),
+    .log_overflow_o      (log_overflow),
+    .hist_capture_i      (hist_capture),
+    .hist_req_i          (hist_req),
+    .hist_rsp_o          (hist_rsp),
+    .hist_run_o          (hist_run),
+    .hist_busy_o         (hist_busy),
+    .irq_event_o         (irq_event)
   );
 
   // parity flips, one generate branch per table because the RAM path needs constant indices
@@ -165,6 +189,7 @@ module tb_core;
     core_outputs_t outputs;
     sco_expected_frame entry;
     longint drive_time;
+    spare_status_t spare_seen;
 
     if (!$value$plusargs("vectors=%s", directory)) begin
       $fatal(1, "missing +vectors=DIR");
@@ -203,6 +228,11 @@ module tb_core;
       overrange_clear = bench.overrange_clear;
       spare_clear = bench.clear;
       snap_req = bench.snap_request;
+      exclude_clear = bench.exclude_clear;
+      log_pop = bench.log_pop;
+      log_overflow_clear = bench.log_clear;
+      hist_capture = bench.capture_start;
+      hist_req = bench.hist_request;
       bench.spare.drive(bench.port_enable(), tbl_req, verify_start);
       foreach (bench.flips[index]) begin
         flip_table = bench.flips[index].table_index;
@@ -222,9 +252,17 @@ module tb_core;
       if (!bench.reset_start) begin
         check_parity(entry);
       end
-      bench.spare.sample(bench.cycle, tbl_ready, tbl_rsp, tbl_refused, spare_status,
+      // the table program's own verify passes end with no software pass waiting
+      spare_seen = spare_status;
+      if (bench.spare.passes.size() == 0) begin
+        spare_seen.done = 1'b0;
+      end
+      bench.spare.sample(bench.cycle, tbl_ready, tbl_rsp, tbl_refused, spare_seen,
                          spare_status.locked, bench.reset_start);
       bench.snaps.sample(bench.cycle, snap_gnt, snap_rsp, bench.reset_start);
+      if (!bench.in_reset) begin
+        bench.sample_hist(hist_busy, hist_rsp);
+      end
       if (bench.cycle > 0) begin
         bench.counters.sample(bench.cycle, stuck, overrange_count);
       end
@@ -239,6 +277,12 @@ module tb_core;
       outputs.lastgood = lastgood;
       outputs.taken = sw_taken;
       outputs.cancel = sw_cancel;
+      outputs.hist_run = hist_run;
+      outputs.log_head = log_head;
+      outputs.log_count = log_count;
+      outputs.log_overflow = log_overflow;
+      outputs.irq = irq_event;
+      outputs.spare_status = spare_status;
       bench.sample_outputs(outputs);
 
       if (bench.finished()) begin
