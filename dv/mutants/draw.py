@@ -23,10 +23,10 @@ UNITS = {
     "skew": (["rtl/sco_skew*.sv"], 1, 2, "dp_random_coef"),
     "egress": (["rtl/sco_egress.sv"], 1, 1, "top_overrun"),
     "stats": (["rtl/sco_stats*.sv"], 1, 2, "stats_unit"),
-    "hist": (["rtl/sco_hist*.sv"], 1, 2, "hist_run"),
+    "hist": (["rtl/sco_hist*.sv"], 1, 2, "hist_unit"),
     "solver": (["rtl/sco_solver*.sv"], 1, 3, "solver_exact"),
     "coef": (["rtl/sco_coef*.sv"], 2, 2, "decision_rows"),
-    "health": (["rtl/sco_health*.sv"], 2, 0, "health_verdicts"),
+    "health": (["rtl/sco_health*.sv"], 2, 0, "stuck_faults"),
     "regs": (["rtl/sco_regs*.sv"], 1, 0, "top_regs"),
 }
 
