@@ -355,8 +355,11 @@ the refresh queue. Its cycle rules are these:
   cycle *d* − 1 with the channel, and the health unit raises the verify
   fault.
 * A valid run whose table is not yet swapped (waiting for the spare, in its
-  program or waiting for row 8) is dropped in cycle *t* when its channel is excluded,
-  freeze is asserted or ownership changes in cycle *t*: the program is
+  program or waiting for row 8) is dropped in cycle *t* when its channel is
+  excluded, freeze is asserted or ownership changes in cycle *t*, and before
+  it waits for row 8 also when adaptation does not run in cycle *t* (ownership
+  may have changed between its finishing frame and its verdict). A table
+  swapped at decision point *t* is not dropped. On a drop the program is
   aborted (``table_abort_o``), ``table_ready_o`` is low from cycle *t* on, so
   no decision point swaps a dropped table, and
   ``spare_clear_o`` pulses in cycle *t* when the program has started. A
@@ -381,6 +384,9 @@ Exclusion and the rest of health
   and in cycle *t* + 1 excludes every channel that is stuck by the rule of
   :doc:`health`. The exclusion event is in cycle *t* + 1 and the mask shows it
   from cycle *t* + 2.
+* The datapath registers the mask once in its skew unit, so a frame
+  presented at ``adc_code_i`` in cycle *c* is filled with the mask that
+  ``excluded_o`` holds in cycle *c* + 9 (see :doc:`datapath`).
 * Dead channels. The verdict that excludes a dead channel does so in the
   cycle in which ``verdict_t.done`` rises, which is the cycle of the exclusion
   event.
@@ -758,10 +764,20 @@ Ports
      - table program control; ``table_done_i`` pulses when the program has
        written every pair and started its verify pass
    * -
+     - ``swap_confirm_i``, ``swap_chan_i``
+     - in
+     - logic, ``chan_t``
+     - a table swap (by row 8 or a software spare commit) is confirmed
+   * -
      - ``table_ready_o``, ``table_chan_o``
      - out
      - logic, ``chan_t``
      - eligible verified table, to the coefficient unit
+   * -
+     - ``busy_o``
+     - out
+     - logic
+     - the loop holds a valid run's table (``table_busy_o`` of the core)
    * -
      - ``verify_fault_o``, ``verify_chan_o``
      - out
@@ -772,6 +788,11 @@ Ports
      - out
      - logic
      - clear the spare of a dropped table
+   * - coef
+     - ``sw_commit_o``, ``swap_confirm_o``, ``swap_chan_o``
+     - out
+     - logic, logic, ``chan_t``
+     - a software token commits, a table swap is confirmed and its channel
    * - solver
      - ``table_start_i``, ``table_job_i``, ``table_abort_i``, ``table_done_o``
      -
@@ -825,7 +846,9 @@ from the configuration in effect), ``hist_req_i``, ``hist_rsp_o``,
 ``hist_run_o``, ``hist_busy_o``, ``irq_event_o`` (``logic [NUM_IRQ]``),
 ``table_busy_o`` (the table loop holds a table from the start of its program
 until it is swapped or dropped) and ``snap_copy_o`` (``logic [2]``, pulses in
-the cycle in which the half (bit 0) or the full (bit 1) snapshot is copied).
+the cycle in which the half (bit 0) or the full (bit 1) snapshot is complete,
+accumulation frame 2^(W−1) + 127 and solve slot cycle 128, taken from the
+period).
 The spare port of ``sco_datapath`` takes the solver's requests while
 adaptation runs and the software's otherwise, and a verify pass starts from
 either.
