@@ -2,8 +2,7 @@ Design review
 =============
 
 Each row is a fault that was shown with a concrete case before design work,
-with its fix and the test or run that covers it. A test marked planned
-belongs to a unit or register that is not built yet.
+with its fix and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -55,9 +54,10 @@ belongs to a unit or register that is not built yet.
      - The spare is locked against every writer from the token of the swap
        until the swap is confirmed, and after a rollback until its token has
        passed the table read stage 32 cycles later.
-     - lutpool (locked spare refuses writes); planned: top_table_rollback,
-       which rolls back a swap while a finished run and an APB preload both
-       try to write the spare, and compares the table contents
+     - lutpool (locked spare refuses writes); top_table_rollback, a table
+       swap rolled back by a retire during its check while a finished run
+       waits for the locked spare, tables compared through the output (core
+       level; the APB preload at the same time waits for the top-level move)
    * - DR-4
      - Channel 7 is stuck at mid-code and is excluded. Its samples still
        reach the second-difference sums of slots 7 to 9 and the lag sums of
@@ -69,8 +69,9 @@ belongs to a unit or register that is not built yet.
        estimate, test and metric, and the noise is one value estimated from
        the slots that remain. A corrected energy that is not positive makes
        the skew kind hold for the window and is not a fault.
-     - planned: stuck_exclusion, a stuck channel under a tone with the
-       windows after the exclusion still valid
+     - stuck_exclusion and stuck_exclusion_power_up, a stuck channel under a
+       tone after convergence and from power-up, with the neighbors'
+       coefficients compared with the same run without the stuck channel
    * - DR-5
      - A soft error at a frequently hit code of channel 5's table makes
        every window invalid while a coefficient commit waits for its check.
@@ -91,9 +92,9 @@ belongs to a unit or register that is not built yet.
      - high
      - Every run begins by clearing its RAMs. A run is abandoned on a gap,
        freeze, map change, exclusion of its channel or change of ownership.
-     - planned: hist_run (unit testbench, random RAM content at start and a
-       run after an abandoned run); planned: top_hist_abandon, with the table
-       compared against the model
+     - hist_unit (unit testbench, random RAM content at start and a run
+       after an abandoned run); top_hist_abandon, every abandon cause and then
+       a clean run whose table is compared with the model (core level)
    * - DR-7
      - On the (4,10) build only two of a channel's eight lanes were counted.
        After 2^18 samples per channel the histogram held 2^16 counts, and the
@@ -102,7 +103,7 @@ belongs to a unit or register that is not built yet.
      - The histogram unit has one RAM per lane of the selected channel (P in
        all) plus the ensemble RAM, and the run length is counted in samples
        per channel.
-     - planned: target_dnl on the (4,10) build
+     - target_dnl on the (4,10) build (a long run)
    * - DR-8
      - Software disables adaptation while the table program has written half
        of the spare, preloads part of it and enables adaptation again. The
@@ -114,8 +115,8 @@ belongs to a unit or register that is not built yet.
        marks the spare unwritten. A set with more than one writer is never
        verified or committed. Requests from both writers pass through one
        port in order.
-     - lutpool (writer tag and mixed-writer verify); planned:
-       ownership_abort, an ownership change in the middle of a table program
+     - lutpool (writer tag and mixed-writer verify); ownership_abort, an
+       ownership change during a run, a table program and a waiting table
    * - DR-9
      - The lane map takes two APB writes, and a token follows the first one.
        Frames then run on an illegal map in which two lanes read one
@@ -124,8 +125,8 @@ belongs to a unit or register that is not built yet.
      - The map is written to shadow registers and takes effect through a
        separate apply, which checks legality and is refused with PSLVERR
        for an illegal map.
-     - dp_lanemap (map rotation under traffic); planned: top_lanemap_apply,
-       an illegal map refused and a legal one applied under traffic
+     - dp_lanemap (map rotation under traffic); top_lanemap_apply, an illegal
+       map refused and a legal one applied under traffic
    * - DR-10
      - Whether a finished table can commit at decision point d or d + 1
        depends on the solver's data-dependent run time, so the commit frames
@@ -134,7 +135,7 @@ belongs to a unit or register that is not built yet.
      - A table becomes eligible a fixed number of periods after its run,
        which covers the worst-case program and verify pass. An assertion
        checks that both have finished by then.
-     - planned: table_eligibility, bit-exact across several table swaps
+     - table_eligibility, bit-exact across several table swaps
    * - DR-11
      - A period is S + transit + G + 2^16 cycles. With S = 8192, sixteen
        periods take longer than the 16 × 2^16 cycles of the convergence
@@ -191,7 +192,9 @@ belongs to a unit or register that is not built yet.
        Otherwise the window is invalid (``LOG_WINDOW_SPREAD``) and the mask
        is unchanged. Under this tone the other slots' powers differ by a
        factor of 29.
-     - planned: case2_tone400
+     - case2_tone400 (a long run, a listed known issue: the dead channel of
+       its second part is judged out of band first); dead_exclusion for the
+       exclusion itself
    * - DR-16
      - A −1 dBFS tone at 800.012256 MHz beats 1.004 times in each half
        window. The two halves agree within 0.18 LSB on a false offset
@@ -228,4 +231,5 @@ belongs to a unit or register that is not built yet.
        from its left to its right neighbor, measured from the lag-2 energy,
        normalized by the other lag-2 energies and counted as two intervals
        in the zero-mean step. The same case then converges to 0.02 ps RMS.
-     - planned: case6_stuck
+     - case6_stuck (a long run, model check; the RTL run was not made);
+       test_double_link_through_datapath_correction in the model's tests

@@ -57,7 +57,7 @@ Testbenches
      - ``sco_stats`` alone, every snapshot sum and flag and every read-port
        response against the model's statistics
    * - ``dv/tb/hist``
-     - planned
+     - exists
      - ``sco_hist`` alone, RAM contents and run records against a reference
    * - ``dv/tb/solver``
      - exists
@@ -200,20 +200,20 @@ Each runs on ``tb_top.sv`` from its scenario file. The window is 2^12 frames
        from the fall of ``rst_ni``, and a valid frame and an APB access in the
        first cycle after each reset
    * - ``top_reset_apb``
-     - planned
+     - exists
      - APB accesses in the first cycle after reset in the setup and the
        access phase, and an access cut by a reset
    * - ``top_regs``
-     - planned
+     - exists
      - reset value and access type of every register, unmapped and unaligned
        addresses, partial strobes, writes to read-only registers and illegal
        configuration values
    * - ``top_irq``
-     - planned
+     - exists
      - every raw interrupt bit from its event, enables, the masked status,
        the level of ``irq_o`` and a W1C write at the edge of a hardware set
    * - ``top_lanemap_apply``
-     - planned
+     - exists
      - legal applies under traffic, illegal maps refused, an apply while an
        earlier one waits, and an apply while a token is in flight
    * - ``top_commit``
@@ -242,12 +242,12 @@ Each runs on ``tb_top.sv`` from its scenario file. The window is 2^12 frames
      - software capture and readback of every histogram RAM and the run
        records, compared with the model
    * - ``top_table_rollback``
-     - planned
+     - exists
      - rollback of a table swap while a finished run and an APB preload both
        try to write the locked spare, through the 32 cycles after the
        rollback token
    * - ``top_hist_abandon``
-     - planned
+     - exists
      - a run after an abandoned run and after reset, with the resulting table
        compared with the model
    * - ``top_interferer``
@@ -267,10 +267,11 @@ Each runs on ``tb_top.sv`` from its scenario file. The window is 2^12 frames
      - planned
      - random traffic, gaps, TREADY drops, APB traffic and resets on fixed
        seeds, all builds
-   * - ``regs_header``
-     - planned
-     - compiles ``sw/sco_regs.h`` and compares every offset, field and reset
-       value with the model's register map
+   * - ``test_regs_header``
+     - exists
+     - a model-side test (``make model-test``) that parses the register
+       tables of :doc:`interface` and compares every offset, field, reset
+       value and legal range with ``sw/sco_regs.h``
 
 A release also runs ``top_identity`` on the synthesized netlist, started from
 unknown values in the simulator, and checks that every control output is
@@ -282,12 +283,14 @@ Calibration tests
 These tests cover the statistics, histogram, solver, coefficient and health
 units. In the Testbench column, top is ``tb_top.sv``, and ``coef``,
 ``solver`` and ``hist`` are the unit testbenches in ``dv/tb``, which drive
-their unit alone. Until the register file exists, the top-level tests run on
-``tb_core.sv`` with the configuration and software requests driven at the
-core's ports. ``stats_exact``, ``stats_dr1``, ``stats_variation``,
-``period_timing``, ``decision_rows``, ``limiter``, ``solver_exact``,
-``invariants``, ``retire_parity``, ``case1_broadband``, ``case3_alias`` and
-``case4_gaussian`` exist, and the rest are planned. ``dv/tests/tests.toml``
+their unit alone. The calibration tests still run on ``tb_core.sv``, with
+the configuration and software requests driven at the core's ports, until
+they are moved to the top through the register file. ``stats_exact``,
+``stats_dr1``, ``stats_variation``, ``period_timing``, ``decision_rows``,
+``limiter``, ``solver_exact``, ``invariants``, ``retire_parity``,
+``hist_unit``, ``table_eligibility``, ``stuck_exclusion``, ``target_dnl``,
+``case1_broadband``, ``case2_tone400``, ``case3_alias``, ``case4_gaussian``
+and ``case6_stuck`` exist under these names, and the rest are planned. ``dv/tests/tests.toml``
 lists each test with its builds, and marks the runs of hours as long. Every
 run is compared bit for bit with the model in addition to the checks listed.
 The window is 2^12 frames unless the line states otherwise.
@@ -410,7 +413,7 @@ The window is 2^12 frames unless the line states otherwise.
        raise, every pair written with ``WRITER_SOLVER`` and a verify result of
        ``VERIFY_PASS``, chunks of at most 512 cycles and at most 2^(N+6) cycles
        in all
-   * - ``hist_run``
+   * - ``hist_unit``
      - hist
      - random codes with repeats at every forwarding distance, counts near 2^32
        − 1, random RAM contents at the start, gaps, frames outside accumulation
@@ -619,21 +622,24 @@ fails.
      - ``sco_period``, ``sco_coef`` and ``sco_datapath`` at L = 8, M = 4,
        N = 4, prove mode, base case 4 cycles, induction depth 4
    * - ``formal/hist_once``
-     - planned
+     - exists
      - each histogram increment lands exactly once, with repeated codes in
        the pipeline
-     - N = 3, one lane RAM and the ensemble, depth 12
+     - ``sco_hist`` at L = 8, M = 4, N = 4, prove mode, base case 16 cycles,
+       induction depth 16
    * - ``formal/window_commit``
      - exists
      - an invalid window never commits, and no commit issues while a check
        is pending
      - ``sco_period`` and ``sco_coef`` at M = 4, N = 4 with the full window
        and solve slot, prove mode, base case 4 cycles, induction depth 4
-   * - ``formal/fault_freeze``
-     - planned
+   * - ``formal/freeze_bound``
+     - exists
      - every fault reaches freeze within 3 cycles of its condition at the
        source, the bound of :doc:`health`
-     - every fault source free, prove mode, induction depth 8
+     - the fault and exclusion slice of ``sco_health`` at L = 8, M = 4,
+       N = 4, every fault source free, prove mode, base case 6 cycles,
+       induction depth 6
 
 Cover points
 ------------
@@ -717,10 +723,10 @@ testbench, and the coverage run requires each to be hit at least once.
      - ``top_table_rollback``
    * - repeated code at every forwarding distance
      - hist
-     - ``hist_run``
+     - ``hist_unit``
    * - run abandoned for every reason
      - hist
-     - ``hist_run``, ``run_verdict``, ``top_hist_abandon``
+     - ``hist_unit``, ``run_verdict``, ``top_hist_abandon``
    * - table program yields and resumes
      - solver
      - ``table_program_exact``
@@ -793,7 +799,7 @@ shared across the units as below.
      - 1
      - 2
      - 3
-     - ``hist_run``
+     - ``hist_unit``
    * - solver
      - 1
      - 3

@@ -9,15 +9,13 @@ AXI4-Stream port at a fixed latency. A calibration loop measures the corrected
 stream, solves for residual errors, commits new coefficients atomically,
 checks every commit and rolls back a bad one.
 
-The datapath and the offset, gain and skew calibration loop are built and
-run end to end in `sco_core`: statistics, the solver's window program, the
-coefficient unit with its decision points, checks and rollbacks, the period
-sequencer and the window verdict with faults and freeze. The histogram unit,
-the table program and table loop, the exclusion of stuck and dead channels
-and the register file are specified in `doc/` and not built yet. Until the
-register file exists, `sco_top` runs the core with its reset configuration
-and adaptation off, and the calibration tests drive `sco_core` at its ports
-(see Known issues).
+Every unit of the block is built and runs end to end in `sco_top`: the
+datapath, the statistics, the solver's window and table programs, the
+coefficient unit with its decision points, checks and rollbacks, the
+histogram unit and the table loop, the health unit with exclusion, faults,
+freeze and the fault log, and the APB4 register file with its interrupt. The
+calibration tests still drive `sco_core` at its ports, and only the register
+tests run through the APB at the top (see Known issues).
 
 ```
  adc_code/ovr ──► ingress ──► lutpool ──► ogain ──► skew ──► egress ──► AXI4-Stream
@@ -27,13 +25,9 @@ and adaptation off, and the calibration tests drive `sco_core` at its ports
                     │      │       ▲          ▲  (generation token)
                     ▼      │       │          │         │
                   solver ──┴───────┴──────► coef ◄── health ◄── events from every unit
-                    ▲                         ▲         │
+                    ▲                         ▲  ▲      │
+                    │                      tloop ┘      │
                     └──────────── regs (APB4) ┴─────────┘──► irq
-
- built: ingress, lutpool, ogain, skew, egress, stats, period, solver (window
-        program), coef, health (verdict, faults, freeze, log order), sco_core
- specified, not built: hist, solver table program, table loop, exclusion,
-        fault log FIFO and interrupt, regs
 ```
 
 ## Features
@@ -83,9 +77,34 @@ Built and tested:
   with confirmation and rollback for a worse metric, a time-out or a
   cancellation, retire on a parity error, software tokens for bypass, lane
   map, shadow commit and spare commit, and the spare lock.
-- Health: window verdict reasons 1 to 10 in their order, fault bits and
-  freeze, and fault-log entries in the order of the event table.
-- `sco_core` with the ports the register file will drive.
+- Histogram unit: P lane RAMs and an ensemble RAM of 2^N 32-bit counters,
+  two counters a word, each a read-modify-write pipeline at one increment a
+  cycle with forwarding at every distance and saturation; runs cleared at
+  their start, counted in samples per channel over accumulation frames only,
+  abandoned on a gap, freeze, a lane map change, exclusion or a change of
+  ownership, and five totals per run.
+- Solver table program on the window program's engine: code density,
+  forward and backward smoothing, code widths forced to zero where the
+  excitation is low, code centres with the weighted mean and slope removed,
+  deltas in 1/16 LSB with the monotone rule, written to the spare in chunks of
+  at most 512 cycles that never delay the window program, and a verify pass.
+- Table loop: runs armed at decision points (retired channels first, then
+  round robin), eligibility after a fixed credit of solver time, the verify
+  check before it, table swaps alternating with coefficient commits, the
+  spare lock, rollback of a swap, drops on exclusion, freeze and ownership,
+  and the refresh of retired tables.
+- Health: window verdict reasons 1 to 12 in their order, presented at solve
+  slot cycle 1023; dead channels with the agreement rule, stuck channels from
+  the ingress counters, the exclusion mask with its effects on every
+  estimate, the metric, runs and waiting tables; run verdicts; the six faults
+  and freeze within 3 cycles; the 32-entry fault log with overflow.
+- Skew passes that fill an excluded channel's samples from their neighbours,
+  so a stuck channel stays out of its neighbours' correction.
+- APB4 register file: every register of `doc/interface.rst` with its reset,
+  access type, legal ranges and PSLVERR rules, wait states on the spare,
+  histogram and snapshot ports, ownership, software tokens, event counters,
+  fault log readout and the interrupt with `irq_o`, and a generated C header
+  (`sw/sco_regs.h`, from `sw/gen_regs_header.py`).
 - RAM wrappers with behavioral models and an ASAP7 mapping onto
   `fakeram7_2048x39` and `fakeregfile_128x64`, with the project's own models
   of those macros, and a reset synchronizer. The table and parity scenarios
@@ -101,6 +120,7 @@ default build is (16, 12).
 |---|---|
 | `rtl/` | package, units, `sco_datapath`, `sco_core`, `sco_top`, file list `sco_top.f` (and one per calibration unit), `lib/` wrappers, `asap7/` macro mapping and models, `gen/` generators of the skew taps and the solver microcode |
 | `dv/` | reference model (`model/`), testbenches (`tb/`), scenarios (`tests/cases/`), test list, mutants |
+| `sw/` | C register header and its generator |
 | `formal/` | SymbiYosys proofs |
 | `doc/` | specification (reStructuredText), `interface.rst` is normative for ports and registers, `core.rst` for the calibration core's unit interfaces and cycle rules |
 | `syn/` | timing constraints |
@@ -138,68 +158,79 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
 | target 1 on the RTL, part a: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running, 4.7 million cycles | worst interleaving spur −80.0 dBFS over the 52 records; every frame and event equal to the model | `make test-long` (`target_spur_a`) |
 | DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −80.4 dBFS over the 16 records | `make test-long` (`case3_alias`) |
 | targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M) | worst spur −81.8, −85.4 and −81.9 dBFS on seeds 1 to 3 at (16, 12), −78.8 dBFS at (8, 12) and −75.5 dBFS at (4, 12) on seed 1, below −70 dBFS from the first window on. The gains absorb the second-order skew term at the traffic's frequencies, which keeps the 4-way builds below −70 dBFS where exact coefficients alone reach −68.8 dBFS | `make model-targets` |
-| mutants (24 of the 30 drawn so far, one line each, with `shuf`, in the datapath, statistics, solver and coefficient units) | 23 killed by a failing check, 1 waived as unreachable (M20, a microcode shift base the ROM never selects), none survived otherwise | `make mutants` |
+| mutants (30 rows, one line each, drawn with `shuf`, in the datapath, statistics, histogram, solver, coefficient, health and register units) | 29 killed by a failing check, 1 waived as unreachable (M20, a microcode shift base the ROM never selects), none survived otherwise | `make mutants` |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
 | a commit never mixes banks: token spacing, stable pending generation, whole-bank commits, exact rollback, one generation per frame in every stage | proved, k-induction depth 4, base case 4 cycles, `sco_period`, `sco_coef` and `sco_datapath` at L = 8, M = 4, N = 4 | `make formal` |
 | an invalid window never commits, no commit while a check is pending | proved, k-induction depth 4, base case 4 cycles, `sco_period` and `sco_coef` at M = 4, N = 4 with the full window and solve slot | `make formal` |
-| synthesis of `sco_datapath`, tables on `fakeram7_2048x39` | 269,506 cells, 45,158 of them flip-flops, met with 15 ps to spare | `make synth SYNTH_TOP=sco_datapath` |
+| target 4 on the RTL, (4, 10) build, −13 dBFS multitone off the 1 MHz grid, plant code levels with 0.35 LSB RMS of DNL, one table per channel from a run of 2^18 samples, measured on the output with offset, gain and skew bypassed against the plant's levels | residual DNL 0.054, 0.045, 0.048 and 0.052 LSB RMS for channels 0 to 3, over the 376 to 388 codes the traffic excites, against 0.1 | `make test-long` (`target_dnl`) |
+| synthesis of `sco_top`, (16, 12) | worst slack +31 ps (met), 802,372 cells, 151,522 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 252,738 µm² of which 131,643 µm² macros | `make synth` |
+| synthesis of `sco_health`, `sco_hist`, `sco_tloop` and `sco_regs` alone | met with 14, 100, 662 and 44 ps to spare | `make synth SYNTH_TOP=<unit>` |
+| solver table program, worst case from the microcode | 59,511 (N = 10), 237,687 (N = 12) and 950,391 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
+| each histogram increment lands exactly once, forwarding included | proved, k-induction depth 16, base case 16 cycles, `sco_hist` at L = 8, M = 4, N = 4 | `make formal` |
+| every fault reaches freeze within 3 cycles of its source | proved, k-induction depth 6, base case 6 cycles, the fault slice of `sco_health` at L = 8, M = 4, N = 4 with every source free | `make formal` |
+| synthesis of `sco_datapath`, tables on `fakeram7_2048x39`, before the skew passes' exclusion fill | 269,506 cells, 45,158 of them flip-flops, met with 15 ps to spare | `make synth SYNTH_TOP=sco_datapath` |
 | synthesis of `sco_stats` | 372,181 cells, 84,264 of them flip-flops, met with 28 ps to spare | `make synth SYNTH_TOP=sco_stats` |
-| synthesis of `sco_solver`, scratch on 16 `fakeregfile_128x64` | 33,169 cells, 4,676 of them flip-flops, met with 33 ps to spare | `make synth SYNTH_TOP=sco_solver` |
+| synthesis of `sco_solver`, scratch on 16 `fakeregfile_128x64`, before the table program | 33,169 cells, 4,676 of them flip-flops, met with 33 ps to spare | `make synth SYNTH_TOP=sco_solver` |
 | solver window program, worst case from the microcode | done by solve slot cycle 3376 (M = 16), 2105 (M = 8), 1477 (M = 4) against 3583, with 16·M port stalls assumed | `rtl/gen/sco_solver_ucode_gen.py`, checked by an assertion in every `make test` run |
 | interleaving spurs with exact coefficients and no loop, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −70.1 dBFS (M = 16 and 8), −68.8 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
 
 ## Known issues
 
-- Not built yet: the histogram unit, the solver's table program, the table
-  loop (row 8 of the decision table is reached only by a software spare
-  commit), the exclusion of stuck and dead channels (the exclusion mask is
-  all included, so verdict reasons 5, 11 and 12, the exclusion fault and its
-  log entries have no source), the verify fault, the fault-log FIFO, the
-  interrupt and the register file. `sco_top` runs the core with its reset
-  configuration and adaptation off, the APB port answers every access with
-  PSLVERR and `irq_o` stays low. Target 4 (DNL) is not measured, and
-  coverage and the two remaining proofs (histogram increments, fault to
-  freeze) wait for these units.
+- The calibration and datapath scenarios, the four targets' tests and the
+  corner cases still drive `sco_core` or `sco_datapath` at their ports. Only
+  the register tests (`top_regs`, `top_regs_random`, `top_reset_apb`,
+  `top_irq`, `top_lanemap_apply`, `top_regs_concurrent`, `top_regs_decision`,
+  `top_regs_spare`, `top_regs_counters`) run through the APB at `sco_top`.
+  They do not cover a software commit at a decision point that confirms or
+  rolls back a check, the spare lock after a rollback token, or W1C races on
+  `EXCLUDE` and `PARITY`, which the APB alone cannot provoke.
+- `case2_tone400` fails (listed as a known issue in `dv/tests/tests.toml`).
+  Under the 400 MHz tone the windows are invalid for spread and nothing is
+  excluded, as specified, but the dead channel of its second part, under a
+  broadband multitone, makes its windows out of band (reason 10) at the reset
+  `OOB_RATIO`, so the dead-channel test never runs and the channel is not
+  excluded. A dead channel is excluded only under low-frequency traffic or
+  with `OOB_RATIO` raised (`dead_exclusion` does the latter). This is a weakness
+  of the verdict order, not of the test.
+- Long runs not made for this change: `case6_stuck` on the RTL (its model
+  check passes at 0.006 ps RMS), `table_eligibility_w14`, `target_spur_b`,
+  `case4_gaussian`, `stats_dr1` and the `_all` unit runs. The arithmetic and
+  verify faults are not raised in any core scenario (they need a forced
+  exception or a corrupted spare); their freeze bound is covered by the proof
+  and the testbench's freeze checker only.
 - Target 1 is measured on the RTL from 100 to 900 MHz and on the model's
   closed loop with four traffic tones and a sweep that avoids the exact
-  k·fs/(2M) frequencies, and target 2 on the RTL with one plant seed, not yet with the five seeds, the eight-tone
-  traffic, the fixed error patterns and the alias frequencies of the
-  verification plan. Of the long runs in `make test-long`,
-  `target_convergence_237`, `_1013` and `_1787`, `target_spur_a` (100 to
-  900 MHz) and `case3_alias` were run and pass, and `case1_broadband` was run
-  and matches the model frame by frame. `target_spur_b` (1 to 1.8 GHz),
-  `case4_gaussian`, `stats_dr1` and the `_all` unit runs were not run to the
-  end. `case1_broadband` and `case4_gaussian` compare
-  with the model only: the model cannot yet apply the active coefficients to
-  the measurement tones, so their spur checks are not made.
+  k·fs/(2M) frequencies, and target 2 on the RTL with one plant seed, not yet
+  with the five seeds, the eight-tone traffic, the fixed error patterns and
+  the alias frequencies of the verification plan. `case1_broadband` and
+  `case4_gaussian` compare with the model only: the model cannot yet apply the
+  active coefficients to the measurement tones, so their spur checks are not
+  made.
 - The skew pattern +4, 0, −4, 0 ps at (16, 12) gave −66.8 dBFS at 1.8 GHz with
-  exact coefficients and no gain compensation. With the loop running, the
-  gains absorb the second-order skew term at the frequencies of the traffic,
-  so a tone far from the traffic keeps part of it. The 4-way closed loop
-  meets −70 dBFS on random errors (see the results), but this fixed pattern
-  is not yet measured with the loop.
-- A stuck channel between neighbors with opposite skews: the double link
-  closes the ring as specified, but the skew differentiator still reads the
-  stuck channel's samples when it corrects its neighbors, and the model's
-  closed loop through the datapath drifts to 2.4 ps RMS with a ramp instead
-  of converging (`test_double_link_through_datapath_correction`, an expected
-  failure in `make model-test`). `case6_stuck` needs a decision in the skew
-  unit first.
-- The window program starts at solve slot cycle 128. Once the table program
-  runs, a chunk may delay the start to cycle 640, and at M = 16 the worst
-  case (3376 cycles from 128) would then end past the budget of 3583.
-- Synthesis of `sco_health` alone misses 2.5 ns by 7 to 14 ps on its 52-bit
-  sum adders at the default effort (by hand, with the command of
-  `make synth`), and `sco_coef` meets it with 48 ps to spare. The whole
-  `sco_top` has not been synthesized.
+  exact coefficients and no gain compensation; with the loop the gains absorb
+  the second-order skew term at the frequencies of the traffic, but this
+  fixed pattern is not yet measured with the loop.
+- The synthesis figures are the synthesis tool's estimate of layout. Before
+  buffering, the netlist's own timing has 2145 endpoints below zero (worst
+  −655 ps, on wide unbuffered nets: the solver's write-back select, the
+  statistics' slope operand, and the APB write data that reaches all 34
+  table macros in one cycle). The layout flow (`make pnr`), the equivalence
+  check of netlists and the gate-level test are not set up.
+- `target_dnl` generates the tones at frequencies off the 1 MHz grid: whole-MHz
+  tones repeat every 3,200 samples of a channel in the (4, 10) build and leave
+  0.21 LSB RMS of DNL. It sets `DISTINCT_MIN` to 256, because the −13 dBFS
+  multitone hits about 540 codes per channel against the reset 2^(N−1) = 512
+  only just; the table scenarios do the same.
+- A channel queued for a refresh is armed again at its own refresh's
+  eligibility point, because the queue clears only at the confirmation, which
+  costs one run.
 - A software shadow commit that arrives while the solver's limits still run
   (adaptation stopped after solve slot cycle 3584) starts its own limits only
   when those end, which can delay its token by up to 6M + 69 cycles more than
   `doc/core.rst` gives.
-- Saturation of the 32-bit over-range counters is checked only in the
-  model's own tests, because a testbench would need 2^32 valid frames.
-- The layout flow (`make pnr`), the equivalence check of netlists and the
-  gate-level test of the synthesized netlist are not set up yet.
+- Saturation of the 32-bit over-range counters and of the histogram counters
+  is checked only in the model's own tests and, for the histogram, by the
+  proof's induction, because no legal run reaches it.
 - Calibration plan weaknesses found while writing the specification: the
   alias gating has no margin at W = 12; a tone below about −40 dBFS within a
   few kHz of k·fs/M is absorbed as offsets; a dead channel together with a
@@ -208,6 +239,13 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
 - The coefficient unit's own testbench (`dv/tb/coef`) has a reference
   written by the unit's designer, which follows the RTL's structure. The
   independent check of that unit is the core-level tests against the model.
-- CI takes about 21 minutes on a clean clone with 8 cores (`.ci/run`),
-  against the ten it aims at, mostly Verilator builds of the top, core,
-  datapath and unit testbenches.
+- Line and branch coverage is not collected yet, and the five proofs run
+  outside CI (`make formal`, 5 of 5 proved on the landed tree), until every
+  calibration test runs at the top level.
+- CI takes about 38 minutes on a clean clone with 8 cores (`.ci/run`: lint
+  12 of 12, model tests 336 passed with 2 listed expected failures and 4
+  register-scenario builds skipped on purpose because those scenarios are
+  long and run on the (4, 10) build only, 244 testbench runs passed and 0
+  failed, elab 6 of 6, mutants 30 of 30), against the ten minutes it aims
+  at. Most of it is Verilator builds and the vector generation of the
+  (16, 14) histogram bench.
