@@ -57,11 +57,13 @@ def verilator_build(test, build, jobs):
     return binary if status == 0 else None
 
 
-def vectors(case, build):
-    out = BUILD / "vectors" / f"{case}_{tag(build)}"
+def vectors(case, build, at=None):
+    out = BUILD / "vectors" / (f"{case}_{at}_{tag(build)}" if at else f"{case}_{tag(build)}")
     env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
     command = [sys.executable, "-m", "sco_model.vectors", "--build", build, "--case",
                f"dv/tests/cases/{case}.toml", "--out", str(out)]
+    if at:
+        command += ["--at", at]
     status = run(command, out.with_suffix(".log"), env=env)
     return out if status == 0 else None
 
@@ -82,7 +84,7 @@ def run_one(test, build, simulator, binary, seed, folders):
     name = f"{test['name']}[{build}][{simulator}][seed {seed}]"
     plusargs = [f"+seed={seed}"] + list(test.get("plusargs", []))
     if "case" in test:
-        folder = folders.get((test["case"], build))
+        folder = folders.get((test["case"], build, test.get("at")))
         if folder is None:
             return name, False, "vector generation failed"
         plusargs += [f"+vectors={folder}",
@@ -104,7 +106,8 @@ def run_one(test, build, simulator, binary, seed, folders):
     if status != 0:
         ok, detail = False, f"exit {status}, {detail}"
     if ok and test.get("measure"):
-        ok, detail = measure(test, build, folders[(test["case"], build)] / f"capture_{simulator}.txt",
+        ok, detail = measure(test, build,
+                             folders[(test["case"], build, test.get("at"))] / f"capture_{simulator}.txt",
                              log.with_suffix(".spur.log"))
     return name, ok, detail
 
@@ -162,7 +165,7 @@ def main():
             key = (test["top"], tuple(test["flists"]), build)
             if simulator == "verilator" and key not in futures:
                 futures[key] = pool.submit(verilator_build, test, build, build_jobs)
-        cases = {(t["case"], b) for t, b, _, _ in jobs if "case" in t}
+        cases = {(t["case"], b, t.get("at")) for t, b, _, _ in jobs if "case" in t}
         generated = {key: pool.submit(vectors, *key) for key in cases}
         binaries = {key: future.result() for key, future in futures.items()}
         folders = {key: future.result() for key, future in generated.items()}
