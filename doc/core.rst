@@ -849,6 +849,18 @@ until it is swapped or dropped) and ``snap_copy_o`` (``logic [2]``, pulses in
 the cycle in which the half (bit 0) or the full (bit 1) snapshot is complete,
 accumulation frame 2^(W−1) + 127 and solve slot cycle 128, taken from the
 period).
+
+The register file drives the configuration, ``ctrl_i`` and the software
+requests of ``sw_req_i`` from registers, so a write shows at these ports from
+the first access cycle on. Every one-cycle request (``shadow_wr_i``,
+``fault_clear_i``, ``exclude_clear_i``, ``log_pop_i``,
+``log_overflow_clear_i``, ``overrange_clear_i``, ``spare_clear_i``,
+``verify_start_i``, ``hist_capture_i``) and the first cycle of a port request
+(``tbl_req_i``, ``hist_req_i``, ``snap_req_i``) are presented in the setup
+cycle that ends at the edge that takes the access, so the core acts on them at
+that edge. These are combinational paths from the APB inputs into the core;
+every output of ``sco_top`` stays driven by a flip-flop.
+
 The spare port of ``sco_datapath`` takes the solver's requests while
 adaptation runs and the software's otherwise, and a verify pass starts from
 either.

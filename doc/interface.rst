@@ -1549,9 +1549,11 @@ clears every RAM and then counts 2^RUN_LOG2 samples of channel
 The five records at 0x290 to 0x2A0 describe the last run or capture that
 ended, over the lanes of its channel. Each ``HIST_DATA`` read increments
 ``HIST_ADDR.CODE``, which wraps to 0. ``START`` is refused with PSLVERR while
-the solver owns the RAMs, while a capture is in progress, or with a ``CHAN``
-of M or more. ``HIST_DATA`` is refused while a capture is in progress, since
-the counting pipeline then uses the read port. After a run of the table loop
+the solver owns the RAMs, while ``STATUS.HIST_BUSY`` is set, or with a
+``CHAN`` of M or more. ``HIST_DATA`` is refused while the solver owns the RAMs
+or ``STATUS.HIST_BUSY`` is set, since the counting pipeline then uses the read
+port. This includes the cycle after a run that a change of ownership
+abandoned, in which software already owns the RAMs. After a run of the table loop
 the solver has used RAMs as scratch, and their contents are not the counts.
 
 Fault log

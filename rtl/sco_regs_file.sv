@@ -381,7 +381,7 @@ module sco_regs_file
         end
         ADDR_HIST_DATA: begin
           read_only   = 1'b1;
-          refused     = running || capture_busy_i;
+          refused     = running || capture_busy_i || hist_busy_i;
           port_o      = 1'b1;
           port_kind_o = PORT_HIST_READ;
         end
