@@ -1,4 +1,9 @@
 -f rtl/sco_top.f
 dv/tb/sco_tb_pkg.sv
 dv/tb/sco_generation_check.sv
+dv/tb/props/sco_coef_props.sv
+dv/tb/props/sco_datapath_props.sv
+dv/tb/props/sco_hist_ram_props.sv
+dv/tb/props/sco_regs_props.sv
+dv/tb/props/sco_top_props.sv
 dv/tb/tb_top.sv

@@ -153,6 +153,7 @@ module sco_generation_harness
   logic request_q;
   logic sw_done_q;
   logic running_q;
+  logic frozen_q;
   logic started_q = 1'b0;
 
   assign request = sw_req_i.commit || sw_req_i.spare_commit;
@@ -166,16 +167,18 @@ module sco_generation_harness
       request_q <= 1'b0;
       sw_done_q <= 1'b0;
       running_q <= 1'b0;
+      frozen_q  <= 1'b0;
     end else begin
       request_q <= request;
-      sw_done_q <= sw_taken || sw_cancel;
+      sw_done_q <= (sw_taken && request_q) || sw_cancel;
       running_q <= running_i;
+      frozen_q  <= frozen_i;
     end
   end
 
   always_comb begin
     if (!started_q) assume (!rst_ni);
-    if (request && !request_q) assume (!running_i && !frozen_i && !check_pending);
+    if (request && !request_q) assume (!running_i && !frozen_q && !check_pending);
     if (sw_done_q) assume (!request);
     if (request_q && !sw_done_q) assume (request);
     assume (!(sw_req_i.commit && sw_req_i.spare_commit));

@@ -101,6 +101,7 @@ module sco_window_commit_harness
   logic request_q;
   logic sw_done_q;
   logic running_q;
+  logic frozen_q;
   logic started_q = 1'b0;
 
   assign request = sw_req_i.commit || sw_req_i.spare_commit;
@@ -114,19 +115,22 @@ module sco_window_commit_harness
       request_q <= 1'b0;
       sw_done_q <= 1'b0;
       running_q <= 1'b0;
+      frozen_q  <= 1'b0;
     end else begin
       request_q <= request;
-      sw_done_q <= sw_taken || sw_cancel;
+      sw_done_q <= (sw_taken && request_q) || sw_cancel;
       running_q <= running_i;
+      frozen_q  <= frozen_i;
     end
   end
 
-  // A commit request is accepted only while adaptation does not run, nothing is
-  // frozen and no check is pending, and it stays set until its token or its
-  // cancellation.
+  // A commit request is accepted only while adaptation does not run and no check is pending.
+  // Freeze is judged in the cycle before, so it may rise at the edge that accepts the request.
+  // The request stays set until its cancellation or a token that carried it, which is a token
+  // whose sw_taken_o pulse follows a cycle in which the request was set.
   always_comb begin
     if (!started_q) assume (!rst_ni);
-    if (request && !request_q) assume (!running_i && !frozen_i && !check_pending);
+    if (request && !request_q) assume (!running_i && !frozen_q && !check_pending);
     if (sw_done_q) assume (!request);
     if (request_q && !sw_done_q) assume (request);
     assume (!(sw_req_i.commit && sw_req_i.spare_commit));
