@@ -1,0 +1,524 @@
+#!/usr/bin/env python3
+"""Runs the test list under coverage-instrumented Verilator builds and checks the merged result."""
+import argparse
+import concurrent.futures
+import fnmatch
+import functools
+import json
+import os
+import pathlib
+import re
+import signal
+import subprocess
+import sys
+import time
+import tomllib
+
+ROOT = pathlib.Path.cwd()
+BUILD = pathlib.Path(os.environ.get("SCO_COVERAGE_DIR", ROOT / "build" / "coverage")).resolve()
+HERE = pathlib.Path(__file__).resolve().parent
+LINE_GOAL = 90.0
+BRANCH_GOAL = 90.0
+BUILD_TIMEOUT = 4 * 3600
+
+# instrumented runs are slower than the test builds
+RUN_SLOWDOWN = 2
+
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+run_tests.BUILD = BUILD
+
+
+# test list
+
+def test_jobs(only=None):
+    spec = tomllib.loads((ROOT / "dv" / "tests" / "tests.toml").read_text())
+    jobs = []
+    for test in spec["test"]:
+        if only is not None and test["name"] not in only:
+            continue
+        if only is None and test.get("long"):
+            continue
+        if "verilator" not in test.get("simulators", ["verilator", "sim"]):
+            continue
+        builds = run_tests.BUILDS if test.get("builds") == "all" else test.get("builds", ["16,12"])
+        for build in builds:
+            for seed in test.get("seeds", [1]):
+                jobs.append((test, build, seed))
+    return jobs
+
+
+def build_key(test, build):
+    return test["top"], tuple(test["flists"]), build
+
+
+# instrumented build, the flags of the test builds plus line, branch and cover points
+
+def coverage_build(test, build, jobs):
+    obj = BUILD / f"obj_{pathlib.Path(test['flists'][-1]).stem}_{run_tests.tag(build)}"
+    command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
+               "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+               "--x-initial", "unique", "-O2", "--timescale", "1ps/1ps", "-CFLAGS", "-O1",
+               "--output-groups", "1", "-j", str(jobs), "--Mdir", str(obj), "--top-module",
+               test["top"], "-o", test["top"]] + run_tests.defines(build) + run_tests.flist(test)
+    status = run_group(command, obj.with_suffix(".log"), BUILD_TIMEOUT)
+    return obj / test["top"] if status == 0 else None
+
+
+# A build that times out leaves the compiler running under make, so the whole process group
+# is killed rather than the verilator wrapper alone.
+def run_group(command, log, timeout):
+    log.parent.mkdir(parents=True, exist_ok=True)
+    with open(log, "w") as out:
+        out.write(" ".join(command) + "\n")
+        out.flush()
+        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            out.write("wall-clock time-out\n")
+            return 124
+
+
+def previous_build_time(test, build):
+    log = BUILD / f"obj_{pathlib.Path(test['flists'][-1]).stem}_{run_tests.tag(build)}.log"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    match = re.search(r"Walltime ([\d.]+) s", text)
+    return float(match.group(1)) if match else float("inf")
+
+
+def data_file(test, build, seed):
+    return BUILD / "data" / f"{test['name']}_{run_tests.tag(build)}_{seed}.dat"
+
+
+def run_job(test, build, seed, binary, folders):
+    data = data_file(test, build, seed)
+    data.unlink(missing_ok=True)
+    data.parent.mkdir(parents=True, exist_ok=True)
+
+    # the spur measurement adds nothing to coverage, so it is left to make test
+    covered = dict(test, measure=False, timeout=RUN_SLOWDOWN * test.get("timeout", 1800),
+                   plusargs=list(test.get("plusargs", [])) + [f"+verilator+coverage+file+{data}"])
+    name, ok, detail = run_tests.run_one(covered, build, "verilator", binary, seed, folders)
+    return name, ok, detail, data
+
+
+def vector_key(test, build):
+    return test["case"], build, test.get("at")
+
+
+# Runs start as soon as their binary and vectors exist, and the slowest builds go first.
+def simulate(jobs, workers):
+    started = time.time()
+    builds = {}
+    for test, build, _ in jobs:
+        builds.setdefault(build_key(test, build), (test, build))
+    cases = list(dict.fromkeys(vector_key(t, b) for t, b, _ in jobs if "case" in t))
+    order = sorted(builds, key=lambda key: -previous_build_time(*builds[key]))
+    build_jobs = max(1, workers // max(1, len(builds)))
+    # vector folders spread evenly among the builds, so that neither kind is left for the end
+    preparation = [("build", key) for key in order]
+    total = len(order) + len(cases)
+    for index, case in enumerate(cases):
+        preparation.insert(1 + index * total // max(1, len(cases)), ("vectors", case))
+
+    binaries = {}
+    folders = {}
+    waiting = list(range(len(jobs)))
+    results = {}
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+        while preparation or waiting or running:
+            ready = [index for index in waiting
+                     if build_key(*jobs[index][:2]) in binaries
+                     and ("case" not in jobs[index][0] or vector_key(*jobs[index][:2]) in folders)]
+            while len(running) < workers and (ready or preparation):
+                if ready:
+                    index = ready.pop(0)
+                    waiting.remove(index)
+                    test, build, seed = jobs[index]
+                    future = pool.submit(run_job, test, build, seed,
+                                         binaries[build_key(test, build)], folders)
+                    running[future] = ("run", index)
+                    continue
+                kind, key = preparation.pop(0)
+                if kind == "build":
+                    future = pool.submit(coverage_build, *builds[key], build_jobs)
+                else:
+                    future = pool.submit(run_tests.vectors, *key)
+                running[future] = (kind, key)
+            if not running:
+                break
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, key = running.pop(future)
+                if kind == "build":
+                    binaries[key] = future.result()
+                    print(f"build {key[0]} {key[2]}: "
+                          f"{'done' if binaries[key] else 'failed'} at {time.time() - started:.0f} s",
+                          flush=True)
+                elif kind == "vectors":
+                    folders[key] = future.result()
+                else:
+                    results[key] = future.result()
+    print(f"ran {len(jobs)} tests in {time.time() - started:.0f} s", flush=True)
+    return [results[index] for index in sorted(results)]
+
+
+# coverage data
+
+RECORD = re.compile(r"^C '(.*)' (\d+)\s*$")
+
+
+def read_points(path):
+    points = []
+    for text in path.read_text(errors="replace").splitlines():
+        if not text.startswith("C "):
+            continue
+        match = RECORD.match(text)
+        if not match:
+            raise ValueError(f"unparsed record in {path}: {text[:80]}")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        fields["count"] = int(match.group(2))
+        points.append(fields)
+    if not points:
+        raise ValueError(f"no coverage records in {path}")
+    return points
+
+
+def source_path(name):
+    path = pathlib.Path(name)
+    if not path.is_absolute():
+        path = ROOT / path
+    try:
+        return os.path.relpath(os.path.normpath(path), ROOT)
+    except ValueError:
+        return name
+
+
+# code that synthesis never sees
+def synthesis_off_lines(path):
+    lines = set()
+    stack = []
+    for number, text in enumerate((ROOT / path).read_text().splitlines(), start=1):
+        word = text.strip().split()
+        directive = word[0] if word else ""
+        if directive in ("`ifdef", "`ifndef"):
+            macro = word[1] if len(word) > 1 else ""
+            off = macro == "SYNTHESIS" and directive == "`ifndef"
+            on = macro == "SYNTHESIS" and directive == "`ifdef"
+            stack.append([off, on])
+        elif directive == "`else" and stack:
+            off, on = stack[-1]
+            stack[-1] = [on, off]
+        elif directive == "`endif" and stack:
+            stack.pop()
+        if any(off for off, _ in stack):
+            lines.add(number)
+    return lines
+
+
+def merge_points(records):
+    # one point per source location, hit when any instance in any build hit it
+    merged = {}
+    for fields in records:
+        kind = fields.get("t")
+        if kind not in ("line", "branch", "user"):
+            continue
+        path = source_path(fields.get("f", ""))
+        # a parameterized copy of a module is named module__<suffix>
+        module = fields.get("page", "/").split("/", 1)[-1].split("__")[0]
+        if kind == "user":
+            key = (path, "cover", f"{module}.{fields.get('o', '')}")
+            line = int(fields.get("l", 0))
+        else:
+            line = int(fields.get("l", 0))
+            key = (path, kind, line, int(fields.get("n", 0)), fields.get("o", ""))
+        point = merged.setdefault(key, {"file": path, "kind": "cover" if kind == "user" else kind,
+                                        "line": line, "label": fields.get("o", ""),
+                                        "module": module, "count": 0})
+        point["count"] += fields["count"]
+    return list(merged.values())
+
+
+# exclusions
+
+def load_exclusions():
+    spec = tomllib.loads((HERE / "exclusions.toml").read_text())
+    entries = spec.get("exclude", [])
+    problems = []
+    for number, entry in enumerate(entries, start=1):
+        entry["id"] = number
+        if not entry.get("reason", "").strip():
+            problems.append(f"exclusion {number} has no reason")
+        needed = {"file": [], "region": [], "pattern": ["points", "regex"], "line": ["line", "text"],
+                  "branch": ["line", "text"], "cover": ["cover"]}.get(entry.get("kind"))
+        if needed is None:
+            problems.append(f"exclusion {number} has an unknown kind {entry.get('kind')!r}")
+        elif "file" not in entry or any(key not in entry for key in needed):
+            problems.append(f"exclusion {number} lacks one of file, {', '.join(needed)}")
+    entries = [entry for entry in entries if entry["id"] not in
+               {int(text.split()[1]) for text in problems}]
+    return entries, problems
+
+
+def matches(entry, point, off_lines):
+    kind = entry["kind"]
+    if not fnmatch.fnmatch(point["file"], entry["file"]):
+        return False
+    if kind == "file":
+        return True
+    if kind == "region":
+        return point["kind"] != "cover" and point["line"] in off_lines(point["file"])
+    if kind == "cover":
+        return point["kind"] == "cover" and f"{point['module']}.{point['label']}" == entry["cover"]
+    if kind == "pattern":
+        return (point["kind"] == entry["points"] and point["label"] == entry.get("label", point["label"])
+                and re.search(entry["regex"], source_line(point["file"], point["line"])) is not None)
+    if point["kind"] != kind or point["line"] != entry["line"]:
+        return False
+    if "branch" in entry and entry["branch"] != point["label"]:
+        return False
+
+    # the text pins the exclusion to its statement, so an edit that moves the line makes it stale
+    return entry.get("text", "") in source_line(point["file"], point["line"])
+
+
+def apply_exclusions(points, entries):
+    cache = {}
+
+    def off_lines(path):
+        if path not in cache:
+            cache[path] = synthesis_off_lines(path) if (ROOT / path).exists() else set()
+        return cache[path]
+
+    used = {entry["id"]: 0 for entry in entries}
+    kept = []
+    excluded = []
+    for point in points:
+        hit = [entry for entry in entries if matches(entry, point, off_lines)]
+        for entry in hit:
+            used[entry["id"]] += 1
+        (excluded if hit else kept).append((point, hit))
+    return [p for p, _ in kept], excluded, used
+
+
+# report
+
+def unit_of(path):
+    stem = pathlib.Path(path).stem
+    parts = stem.split("_")
+    return parts[1] if len(parts) > 1 and parts[0] == "sco" else stem
+
+
+@functools.cache
+def source_lines(path):
+    try:
+        return (ROOT / path).read_text(errors="replace").splitlines()
+    except OSError:
+        return []
+
+
+def source_line(path, line):
+    lines = source_lines(path)
+    return lines[line - 1] if 0 < line <= len(lines) else ""
+
+
+def source_text(path, line):
+    return " ".join(source_line(path, line).split())[:72]
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def tally(points):
+    table = {}
+    for point in points:
+        if point["kind"] == "cover":
+            continue
+        row = table.setdefault(point["file"], {"line": [0, 0], "branch": [0, 0]})
+        row[point["kind"]][1] += 1
+        row[point["kind"]][0] += point["count"] > 0
+    return table
+
+
+def print_table(title, rows):
+    print(title)
+    print(f"  {'':34} {'lines':>17} {'branches':>17}")
+    for name, row in rows:
+        line_hit, line_total = row["line"]
+        branch_hit, branch_total = row["branch"]
+        print(f"  {name:34} {line_hit:5}/{line_total:<5} {percent(line_hit, line_total):5.1f}%"
+              f" {branch_hit:5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
+
+
+def report(points, entries, used, plan, outcome):
+    table = tally(points)
+    units = {}
+    for path, row in table.items():
+        unit = units.setdefault(unit_of(path), {"line": [0, 0], "branch": [0, 0]})
+        for kind in ("line", "branch"):
+            unit[kind][0] += row[kind][0]
+            unit[kind][1] += row[kind][1]
+    total = {kind: [sum(r[kind][0] for r in table.values()), sum(r[kind][1] for r in table.values())]
+             for kind in ("line", "branch")}
+
+    print_table("per file", sorted(table.items()))
+    print_table("per unit", sorted(units.items()))
+    print_table("total", [("rtl", total)])
+
+    for kind, goal in (("line", LINE_GOAL), ("branch", BRANCH_GOAL)):
+        value = percent(*total[kind])
+        outcome(value >= goal, f"{kind} coverage {value:.1f}% of {total[kind][1]} points, "
+                               f"goal {goal:.0f}%")
+
+    # uncovered code, with the tests that are expected to reach it
+    expected = plan.get("units", {})
+    gaps = sorted((p for p in points if p["kind"] != "cover" and p["count"] == 0),
+                  key=lambda p: (p["file"], p["line"]))
+    if gaps:
+        print("gaps (not hit, not excluded)")
+    for point in gaps:
+        tests = ", ".join(expected.get(unit_of(point["file"]), ["no test named"]))
+        print(f"  {point['file']}:{point['line']} {point['kind']} {point['label']} "
+              f"(expected from {tests}): {source_text(point['file'], point['line'])}")
+
+    # cover properties in the RTL
+    covers = {f"{p['module']}.{p['label']}": p for p in points if p["kind"] == "cover"}
+    for name, point in sorted(covers.items()):
+        tests = ", ".join(expected.get(unit_of(point["file"]), ["no test named"]))
+        if point["count"]:
+            outcome(True, f"cover {name} hit {point['count']} times")
+        else:
+            outcome(False, f"cover {name} ({point['file']}:{point['line']}) not hit "
+                           f"(expected from {tests})")
+
+    # cover points of the verification plan
+    for item in plan.get("cover", []):
+        names = item.get("properties", [])
+        missing = [n for n in names if n not in covers and n not in excluded_covers(entries)]
+        if not names:
+            outcome(False, f"plan cover point '{item['point']}' has no property "
+                           f"(expected from {', '.join(item.get('tests', []))})")
+        elif missing:
+            outcome(False, f"plan cover point '{item['point']}': no such property "
+                           f"{', '.join(missing)}")
+        else:
+            unhit = [n for n in names if n in covers and not covers[n]["count"]]
+            outcome(not unhit, f"plan cover point '{item['point']}'"
+                               + (f" not hit: {', '.join(unhit)}" if unhit else " hit"))
+
+    for entry in entries:
+        what = entry.get("cover") or f"{entry['file']}:{entry.get('line', entry.get('regex', '*'))}"
+        outcome(used[entry["id"]] > 0,
+                f"exclusion {entry['id']} ({entry['kind']} {what}) matches {used[entry['id']]} points")
+
+
+def excluded_covers(entries):
+    return {entry["cover"] for entry in entries if entry["kind"] == "cover"}
+
+
+def merge(data_files):
+    merged = BUILD / "merged.dat"
+    merged.unlink(missing_ok=True)
+    commands = [
+        ["verilator_coverage", "--write", str(merged)] + [str(f) for f in data_files],
+        ["verilator_coverage", "--write-info", str(BUILD / "merged.info"), str(merged)],
+        ["verilator_coverage", "--annotate", str(BUILD / "annotated"), "--annotate-all",
+         str(merged)],
+    ]
+    for index, command in enumerate(commands):
+        status = run_tests.run(command, BUILD / f"merge_{index}.log")
+        if status != 0:
+            return None, f"{command[1]} exit {status}"
+    return merged, ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--only", nargs="*", default=None, help="test names")
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and check the data files of the last run")
+    args = parser.parse_args()
+
+    counts = {"passed": 0, "failed": 0}
+
+    def outcome(ok, text):
+        counts["passed" if ok else "failed"] += 1
+        print(f"{'PASS' if ok else 'FAIL'} {text}", flush=True)
+
+    jobs = test_jobs(args.only)
+    if not jobs:
+        outcome(False, "no tests selected")
+    # outcomes of earlier runs, kept so that a later report sees them
+    record = BUILD / "results.json"
+    outcomes = json.loads(record.read_text()) if record.exists() else {}
+    if args.report_only:
+        results = []
+        for test, build, seed in jobs:
+            name = f"{test['name']}[{build}][verilator][seed {seed}]"
+            ok, detail = outcomes.get(name, (False, "no recorded result"))
+            results.append((name, ok, detail, data_file(test, build, seed)))
+    else:
+        results = simulate(jobs, args.jobs)
+        outcomes.update({name: (ok, detail) for name, ok, detail, _ in results})
+        record.write_text(json.dumps(outcomes, indent=1))
+
+    entries, problems = load_exclusions()
+    for problem in problems:
+        outcome(False, problem)
+    plan = tomllib.loads((HERE / "plan.toml").read_text())
+    known = {t["name"]: t["known_issue"] for t, _, _ in jobs if "known_issue" in t}
+
+    data_files = []
+    for name, ok, detail, data in results:
+        base = name.split("[")[0]
+        if not data.exists():
+            outcome(False, f"{name}: no coverage file ({detail})")
+            continue
+        try:
+            read_points(data)
+        except (OSError, ValueError) as error:
+            outcome(False, f"{name}: {error}")
+            continue
+        data_files.append(data)
+        if ok:
+            outcome(True, f"{name}: {detail}")
+        elif base in known:
+            print(f"KNOWN {name}: {detail} (known issue: {known[base]})")
+        else:
+            outcome(False, f"{name}: {detail}")
+
+    if data_files:
+        merged, problem = merge(data_files)
+        if merged is None:
+            outcome(False, f"merge: {problem}")
+        else:
+            try:
+                records = read_points(merged)
+            except (OSError, ValueError) as error:
+                outcome(False, f"merged data: {error}")
+                records = []
+            points = [p for p in merge_points(records) if p["file"].startswith("rtl/")]
+            kept, excluded, used = apply_exclusions(points, entries)
+            print(f"{len(points)} rtl points, {len(excluded)} excluded")
+            report(kept, entries, used, plan, outcome)
+            for point, hit in excluded:
+                if point["count"] and point["kind"] != "cover" and hit[0]["kind"] in ("line", "branch"):
+                    print(f"NOTE {point['file']}:{point['line']} is excluded "
+                          f"(exclusion {hit[0]['id']}) but was hit {point['count']} times")
+    else:
+        outcome(False, "no coverage data to merge")
+
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] or not counts["passed"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
