@@ -20,11 +20,13 @@ endif
 
 all: lint test elab
 
-# what continuous integration runs, every step even after a failure
-ci:
-	@status=0; for step in lint test elab mutants; do \
-	  $(MAKE) --no-print-directory $$step || { echo "FAIL make $$step"; status=1; }; \
-	done; exit $$status
+# what continuous integration runs, every step even after a failure. The steps run side by
+# side and report in this order. Mutants start after test, whose compiler and vector caches
+# hold the builds and vectors of their unmutated reference run.
+CI_STEPS = lint test elab formal mutants
+
+ci: | build
+	@python3 dv/ci/steps.py --make "$(MAKE)" --logs build/ci --after test:mutants $(CI_STEPS)
 
 # verilator -Wall and slang on every build, builds side by side
 lint: | build
@@ -42,11 +44,19 @@ lint: | build
 	  else echo "FAIL lint $$tool $$build"; grep -E "Warning|Error|warning|error" $$log | head -20; failed=$$((failed+1)); fi; \
 	done; done; echo "$$((12-failed)) passed, $$failed failed"; test $$failed -eq 0
 
-model-test:
-	cd dv/model && python3 -m pytest -q tests
+# the model's pytest suite in up to four processes
+MODEL_JOBS ?= $(shell echo $$(( $(NPROC) < 4 ? $(NPROC) : 4 )))
 
-test: model-test
-	$(VERILATOR_CACHE) python3 dv/run_tests.py --jobs $(NPROC)
+model-test:
+	python3 dv/ci/model_test.py --jobs $(MODEL_JOBS)
+
+# the model's tests beside the testbenches, reported first
+test: | build
+	@logs=$$(mktemp -d); \
+	python3 dv/ci/model_test.py --jobs $(MODEL_JOBS) > $$logs/model 2>&1 & model=$$!; \
+	$(VERILATOR_CACHE) python3 dv/run_tests.py --jobs $(NPROC) > $$logs/benches 2>&1; benches=$$?; \
+	wait $$model; models=$$?; cat $$logs/model $$logs/benches; rm -rf $$logs; \
+	test $$models -eq 0 -a $$benches -eq 0
 
 # the target runs of hours, outside continuous integration
 test-long:
@@ -59,18 +69,30 @@ model-targets:
 
 # synthesis reads the whole design, no latch, loop, undriven or multiply driven net
 elab: | build
-	@failed=0; for build in $(BUILDS); do \
-	  defs="$$(echo $$build | awk -F, '{print "+define+SCO_NUM_CHANNELS="$$1" +define+SCO_CODE_WIDTH="$$2}')"; \
-	  if $(ELAB_CMD) +incdir+rtl $$defs $(RTL_FILES) > build/elab_$${build/,/_}.log 2>&1; \
+	@rm -f build/elab_*.status; for build in $(BUILDS); do \
+	  ( defs="$$(echo $$build | awk -F, '{print "+define+SCO_NUM_CHANNELS="$$1" +define+SCO_CODE_WIDTH="$$2}')"; \
+	    $(ELAB_CMD) +incdir+rtl $$defs $(RTL_FILES) > build/elab_$${build/,/_}.log 2>&1; \
+	    echo $$? > build/elab_$${build/,/_}.status ) & \
+	done; wait; \
+	failed=0; for build in $(BUILDS); do \
+	  if [ "$$(cat build/elab_$${build/,/_}.status 2>/dev/null)" = 0 ]; \
 	  then echo "PASS elab $$build"; else echo "FAIL elab $$build"; tail -20 build/elab_$${build/,/_}.log; failed=$$((failed+1)); fi; \
 	done; echo "$$((6-failed)) passed, $$failed failed"; test $$failed -eq 0
 
+# every proof on its own, side by side; a proof passes only on DONE (PASS, rc=0) within 10 minutes
 formal: | build
-	@failed=0; total=0; for job in formal/*/*.sby; do \
-	  name=$$(basename $$job .sby); total=$$((total+1)); \
-	  if (cd $$(dirname $$job) && TMPDIR=/tmp sby -f -d $(CURDIR)/build/formal/$$name $$name.sby > $(CURDIR)/build/formal_$$name.log 2>&1) \
-	     && grep -q "DONE (PASS, rc=0)" build/formal_$$name.log; \
-	  then echo "PASS formal $$name"; else echo "FAIL formal $$name"; failed=$$((failed+1)); fi; \
+	@for job in formal/*/*.sby; do \
+	  name=$$(basename $$job .sby); \
+	  ( start=$$(date +%s); \
+	    cd $$(dirname $$job) && TMPDIR=/tmp timeout 600 sby -f -d $(CURDIR)/build/formal/$$name $$name.sby \
+	      > $(CURDIR)/build/formal_$$name.log 2>&1; \
+	    echo $$(( $$(date +%s) - start )) > $(CURDIR)/build/formal_$$name.time ) & \
+	done; wait; \
+	failed=0; total=0; for job in formal/*/*.sby; do \
+	  name=$$(basename $$job .sby); total=$$((total+1)); seconds=$$(cat build/formal_$$name.time); \
+	  if grep -q "DONE (PASS, rc=0)" build/formal_$$name.log; then echo "PASS formal $$name ($$seconds s)"; \
+	  else echo "FAIL formal $$name ($$seconds s)"; grep -E "failed assertion|DONE|ERROR" build/formal_$$name.log | head -5; \
+	    failed=$$((failed+1)); fi; \
 	done; echo "$$((total-failed)) passed, $$failed failed"; test $$failed -eq 0
 
 mutants:

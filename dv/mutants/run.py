@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tomllib
 
 ROOT = pathlib.Path.cwd()
 TABLE = ROOT / "dv/mutants/mutants.tsv"
@@ -38,10 +39,27 @@ def apply(row):
 
 def test(folder, build, names, jobs=2):
     shutil.rmtree(build, ignore_errors=True)
+    # every copy shares the vector files of the unmutated tree, since the model is the same
+    env = dict(os.environ, SCO_BUILD_DIR=str(build),
+               SCO_VECTOR_CACHE=os.environ.get("SCO_VECTOR_CACHE", str(ROOT / "build/vector_cache")))
     return subprocess.run(
         [sys.executable, "dv/run_tests.py", "--only", *names, "--simulators", "verilator",
          "--builds", "16,12", "--one-seed", "--jobs", str(jobs)], cwd=folder, capture_output=True,
-        text=True, env=dict(os.environ, SCO_BUILD_DIR=str(build)))
+        text=True, env=env)
+
+
+# the build time of each test's bench in the last make test, to start the slowest first
+def build_seconds():
+    seconds = {}
+    times = ROOT / "build/test/times.tsv"
+    if times.exists():
+        for line in times.read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            log = fields[-1]
+            if log.startswith("obj_") and log.endswith("_16_12.log"):
+                seconds[log.removeprefix("obj_").removesuffix("_16_12.log")] = float(fields[2])
+    spec = tomllib.loads((ROOT / "dv/tests/tests.toml").read_text())
+    return {t["name"]: seconds.get(pathlib.Path(t["flists"][-1]).stem, 0.0) for t in spec["test"]}
 
 
 def run(row):
@@ -76,17 +94,23 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # a kill means something only where the design as written passes the same tests
+    # A kill means something only where the design as written passes the same tests. The
+    # reference runs beside the mutants and its verdict is checked before theirs is reported.
     names = sorted({r["test"] for r in rows})
-    reference = test(ROOT, WORK / "reference", names, args.jobs)
-    if reference.returncode != 0:
-        print(reference.stdout, end="")
-        print("the unmutated design fails the mutant tests")
-        print("0 passed, 1 failed")
-        return 1
-
+    seconds = build_seconds()
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
-        results = list(pool.map(run, rows))
+        reference = pool.submit(test, ROOT, WORK / "reference", names, 2)
+        order = sorted(rows, key=lambda row: -seconds.get(row["test"], 0.0))
+        futures = {row["id"]: pool.submit(run, row) for row in order}
+        reference = reference.result()
+        if reference.returncode != 0:
+            for future in futures.values():
+                future.cancel()
+            print(reference.stdout, end="")
+            print("the unmutated design fails the mutant tests")
+            print("0 passed, 1 failed")
+            return 1
+        results = [futures[row["id"]].result() for row in rows]
     passed = failed = 0
     for row, outcome, detail in results:
         waived = row.get("waiver", "").strip()

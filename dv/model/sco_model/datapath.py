@@ -87,9 +87,10 @@ PASS_RANGE = pass_range()
 def tuser_word(overrange, parity_error):
     lanes = len(overrange)
     word = 0
-    for lane in range(lanes):
-        word |= int(bool(overrange[lane])) << lane
-        word |= int(bool(parity_error[lane])) << (lanes + lane)
+    for lane in np.flatnonzero(overrange).tolist():
+        word |= 1 << lane
+    for lane in np.flatnonzero(parity_error).tolist():
+        word |= 1 << (lanes + lane)
     return word
 
 

@@ -11,6 +11,21 @@ VERIFY_CODES = {VERIFY_PASS: 0, VERIFY_WRITER: 1, VERIFY_PARITY: 2, VERIFY_MISMA
                 VERIFY_MONOTONE: 4}
 
 
+HEX_WORDS = {}
+
+
+# hexadecimal words of a row, from a table where the values allow
+def hex_words(values, digits):
+    if digits not in HEX_WORDS:
+        HEX_WORDS[digits] = [f"{value:0{digits}x}" for value in range(1 << (4 * min(digits, 4)))]
+    table = HEX_WORDS[digits]
+    if isinstance(values, np.ndarray) and values.dtype.kind in "iu" and values.size:
+        row = values.tolist()
+        if min(row) >= 0 and max(row) < len(table):
+            return " ".join(map(table.__getitem__, row))
+    return " ".join(f"{int(value):0{digits}x}" for value in values)
+
+
 @dataclass
 class Frame:
     valid: bool
@@ -19,7 +34,7 @@ class Frame:
     token: bool = False
 
     def line(self, build):
-        codes = " ".join(f"{int(code):0{build.code_digits}x}" for code in self.codes)
+        codes = hex_words(self.codes, build.code_digits)
         return f"frame {int(self.valid)} {int(self.token)} {self.overrange:0{build.lanes // 4}x} {codes}"
 
 
@@ -221,8 +236,15 @@ class Expected:
     counters: object = None
 
     def lines(self):
+        data = np.asarray(self.data)
+        whole = data.dtype.kind in "iu"
+        if whole:
+            data = data & 0xFFFF
         for index in range(len(self.valid)):
-            words = " ".join(f"{int(value) & 0xFFFF:04x}" for value in self.data[index])
+            if whole:
+                words = hex_words(data[index], 4)
+            else:
+                words = " ".join(f"{int(value) & 0xFFFF:04x}" for value in self.data[index])
             yield f"{int(self.valid[index])} {self.tuser[index]:016x} {words}"
 
 
