@@ -21,6 +21,20 @@ ACTION_TABLE = 2
 RAMP_MARK = "ramp of every code"
 LOG_FAULTS = range(0x30, 0x36)
 SKEW_UNITS = 1 << 16
+ENTRY_BITS = 9
+BANK_KINDS = ("offset", "gain", "skew")
+
+
+@dataclass
+class RefusedAccess(Comment):
+    # an access that ends with PSLVERR and changes nothing, so the core model skips it
+    write: bool = True
+    address: int = 0
+    data: int = 0
+    error: bool = True
+
+    def line(self, build):
+        return f"# refused apb {int(self.write)} {self.address:04x} {self.data:08x}"
 
 
 def eligibility_periods(build, window_log2):
@@ -443,6 +457,88 @@ class CaseBuilder:
                 # until settle 0 shows, so the step ends exactly at a decision point
                 self._emit(32, {key: value for key, value in step.items() if key != "gaps"})
 
+    def _step_at_decision(self, step):
+        # the inner steps act in cycle d + offset of the next decision point d
+        self._core_only(step)
+        if "signal" in step:
+            self.signal = self._signal(step["signal"])
+        traffic = {key: value for key, value in step.items() if key in ("gaps", "ready", "overrange")}
+        skip = int(step.get("skip", 0))
+        offset = int(step.get("offset", 0))
+        while True:
+            upcoming = [d for d in self.decisions() if d >= self.cycle]
+            if len(upcoming) > skip:
+                break
+            self._emit(32, {key: value for key, value in traffic.items() if key != "gaps"})
+        target = upcoming[skip] + offset
+        if target < self.cycle:
+            raise StimulusError(f"cycle {target} of the decision point is already past")
+        if target > self.cycle:
+            self._emit(target - self.cycle, traffic)
+        self.placed = getattr(self, "placed", []) + [(self.cycle, upcoming[skip], offset)]
+
+        # the register file refuses some requests that reach the core's ports unchecked, so a
+        # scenario at the top can give other steps for the same cycle
+        inner_steps = step.get("steps", [])
+        if getattr(self, "translator", None) is not None:
+            inner_steps = step.get("top_steps", inner_steps)
+        for inner in inner_steps:
+            self._run_step(inner)
+
+    def _step_upset(self, step):
+        # one flip a frame in one pair of one table, in Gray code order over its 18 bits, from now
+        # until cycle d + offset of a later decision point d, so that the pair differs from what
+        # was written at any earlier cycle of the span, whenever that was
+        self._core_only(step)
+        build = self.build
+        bits = 2 * ENTRY_BITS
+        table = int(step["table"])
+        pair = int(step.get("pair", build.pairs // 2)) % build.pairs
+        skip = int(step.get("skip", 0))
+        offset = int(step.get("offset", -2))
+        flips = getattr(self, "upset_count", 0)
+
+        def chunk(frames):
+            nonlocal flips
+            extra = {}
+            for index in range(frames):
+                flips += 1
+                if flips >= 1 << bits:
+                    raise StimulusError("upset span longer than the Gray code of one pair")
+                bit = ruler(flips)
+                extra[index] = [Upset(table, 2 * pair + bit // (bits // 2), bit % (bits // 2))]
+            self._emit(frames, {}, extra)
+
+        wanted = len([d for d in self.decisions() if d < self.cycle]) + skip
+        while True:
+            points = self.decisions()
+            if len(points) > wanted:
+                break
+            upcoming = [d for d in points if d >= self.cycle]
+            chunk(upcoming[0] - self.cycle + 1 if upcoming else 32)
+        target = points[wanted] + offset
+        if target < self.cycle:
+            raise StimulusError(f"cycle {target} of the decision point is already past")
+        chunk(target - self.cycle)
+        self.upset_count = flips
+
+    # an APB access to a register of the register file alone, such as PARITY or IRQ_RAW, which
+    # the core scenario has no port for
+    def _step_top_access(self, step):
+        self._core_only(step)
+        translator = getattr(self, "translator", None)
+        if translator is None:
+            return
+        from .core_top import TopAccess
+        from .regs import register_map
+        address = step["address"]
+        if isinstance(address, str):
+            address = {register.name: offset for offset, register in register_map(self.build).items()}[address]
+        write = bool(step.get("write", 1))
+        translator.feed_all(self.commands)
+        translator.access(TopAccess(write, int(address), int(step.get("data", 0)),
+                                    mask=int(step.get("mask", 0xFFFFFFFF))))
+
     def _window_count(self, step):
         count = step.get("count", 1)
         if isinstance(count, dict):
@@ -666,6 +762,8 @@ class CaseBuilder:
         copy = step.get("copy", 0) % per_channel
         if "table" in step:
             table = step["table"]
+        elif "set" in step:
+            table = (step["set"] % build.sets) * per_channel + copy
         elif step.get("spare"):
             table = self.pending.spare * per_channel + copy
         else:
@@ -688,6 +786,213 @@ class CaseBuilder:
                 for frame in frames[max(0, position - FLIP_GUARD - 1):position + FLIP_GUARD + 1]:
                     hit = lanes & (frame.codes == command.entry)
                     frame.codes[hit] = command.entry ^ 1
+
+    # shadow bank writes through the software port, one entry every few frames, then a commit
+    def _step_bank(self, step):
+        self._core_only(step)
+        if "signal" in step:
+            self.signal = self._signal(step["signal"])
+        values = self._bank_values(step)
+        every = int(step.get("every", 1))
+        channels = step.get("channels", range(self.build.channels))
+        writes = [ShadowWrite(kind, int(chan), int(values[name][chan]))
+                  for kind, name in enumerate(BANK_KINDS) if name in values for chan in channels]
+        extra = {index * every: [write] for index, write in enumerate(writes)}
+        options = {key: value for key, value in step.items() if key != "measure"}
+        self._emit(max(1, len(writes) * every), options, extra)
+        if step.get("commit", False):
+            self.commands.append(SwReq(map_apply=False, lanemap=None, commit=True, spare_commit=False,
+                                       spare_chan=0))
+
+    def _bank_values(self, step):
+        channels = self.build.channels
+        values = {}
+        coefficients = step.get("coef", "none")
+        if coefficients == "identity":
+            reset = Generation.reset(self.build)
+            values.update(offset=reset.offset, gain=reset.gain, skew=reset.skew)
+        elif coefficients == "random":
+            offset_range = int(round(step.get("offset_lsb", 8.0) * 16))
+            gain_range = step.get("gain_error", 0.02)
+            skew_range = step.get("skew_range", 3355)
+            values["offset"] = self.rng.integers(-offset_range, offset_range + 1, channels)
+            gain = (1 << GAIN_FRAC) * (1.0 + self.rng.uniform(-gain_range, gain_range, channels))
+            values["gain"] = np.round(gain).astype(np.int64)
+            values["skew"] = self.rng.integers(-skew_range, skew_range + 1, channels)
+        elif coefficients == "plant":
+            offset, gain, skew = self.plant.oracle()
+            values.update(offset=offset, gain=gain, skew=skew)
+        elif coefficients != "none":
+            raise StimulusError(f"unknown coefficients {coefficients}")
+        for name in BANK_KINDS:
+            if name in step:
+                values[name] = tile(step[name], channels)
+        if "skew_delta" in step:
+            values["skew"] = np.asarray(values["skew"]) + tile(step["skew_delta"], channels)
+        if "offset_bound" in step:
+            # signs of the largest offset that a commit can reach, 2^(N+4) - 1 or OFFSET_LIMIT
+            bound = min((1 << (self.build.code_width + 4)) - 1, 0xFFFF)
+            values["offset"] = tile(step["offset_bound"], channels) * bound
+        kinds = step.get("kinds")
+        if kinds is not None:
+            values = {name: value for name, value in values.items() if name in kinds}
+        return {name: np.asarray(value, dtype=np.int64) for name, value in values.items()}
+
+    # an APB access that the register file refuses, so no core port moves
+    def _step_refused(self, step):
+        self._core_only(step)
+        address = step["address"]
+        if isinstance(address, str):
+            from .regs import register_map
+            address = {register.name: offset for offset, register in register_map(self.build).items()}[address]
+        write = bool(step.get("write", 1))
+        data = int(step.get("data", 0)) if write else 0
+        translator = getattr(self, "translator", None)
+        if translator is None:
+            self.commands.append(RefusedAccess(text="", write=write, address=int(address), data=data))
+            return
+
+        # at the top the access joins the APB queue in file order
+        from .core_top import TopAccess
+        translator.feed_all(self.commands)
+        translator.access(TopAccess(write, int(address), data, True))
+
+    # lane map apply through the software port, relative to the last map applied
+    def _step_map(self, step):
+        self._core_only(step)
+        channels = self.build.channels
+        current = np.asarray(getattr(self, "software_map", range(channels)))
+        if "rotate" in step:
+            lanemap = np.roll(current, int(step["rotate"]))
+        elif step.get("random"):
+            lanemap = self.rng.permutation(channels)
+        elif "lanemap" in step:
+            lanemap = tile(step["lanemap"], channels)
+        else:
+            lanemap = np.arange(channels)
+        self.software_map = [int(chan) for chan in lanemap]
+        self._step_swreq({"do": "swreq", "map_apply": self.software_map})
+
+    # the converter's errors change from the next frame on
+    def _step_drift(self, step):
+        channels = self.build.channels
+        if "skew_ps" in step:
+            self.plant.skew = tile(step["skew_ps"], channels).astype(float) * PICOSECOND
+        if "gain_error" in step:
+            self.plant.gain = 1.0 + tile(step["gain_error"], channels).astype(float)
+        if "offset_lsb" in step:
+            self.plant.offset = tile(step["offset_lsb"], channels).astype(float)
+
+    # a random sequence of software actions and traffic, drawn from its own seed
+    def _step_software(self, step):
+        self._core_only(step)
+        plan = SoftwarePlan(self.build, np.random.default_rng(step.get("seed", self.seed)), step)
+        for inner in plan.steps():
+            self._run_step(inner)
+
+
+class SoftwarePlan:
+    """Draws steps of the existing kinds, keeping what the register file would refuse out of it.
+
+    Commits are made only with adaptation stopped, the faults cleared and two clean windows before
+    and after, so that no check is pending and none waits when software asks again.
+    """
+
+    TONE = {"kind": "tone", "frequency_mhz": 211.0, "level_dbfs": -1.0}
+    SIGNALS = [{"kind": "random"}, {"kind": "random", "span": 40}, TONE,
+               {"kind": "multitone", "frequencies_mhz": [137.0, 611.0, 1013.0, 1787.0], "level_dbfs": -15.0},
+               {"kind": "noise", "low_mhz": 108.0, "high_mhz": 1794.0, "level_dbfs": -12.0}]
+    CFG = {"mu_shift_max": (0, 4), "metric_margin": (1, 5), "metric_floor": (64, 1024), "kind_en": (0, 15),
+           "fault_rollbacks": (1, 15), "fault_bounds": (1, 15)}
+    WEIGHTS = {"traffic": 6, "ready": 2, "ctrl": 3, "cfg": 2, "fclear": 1, "xclear": 1, "commit": 2,
+               "reset": 1}
+
+    def __init__(self, build, rng, spec):
+        self.build = build
+        self.rng = rng
+        self.count = int(spec.get("count", 20))
+        self.weights = dict(self.WEIGHTS, **spec.get("weights", {}))
+        self.ctrl = dict(adapt_en=False, bypass_lut=False, bypass_ogain=False, bypass_skew=False)
+        self.changed = set()
+        self.base = dict(spec.get("cfg", {"window_log2": 10}))
+
+    def steps(self):
+        kinds = list(self.weights)
+        chances = np.array([self.weights[kind] for kind in kinds], dtype=float)
+        chances /= chances.sum()
+        yield dict(do="cfg", **self.base)
+        for _ in range(self.count):
+            kind = kinds[int(self.rng.choice(len(kinds), p=chances))]
+            yield from getattr(self, f"_{kind}")()
+
+    def _signal(self):
+        return dict(self.SIGNALS[int(self.rng.integers(len(self.SIGNALS)))])
+
+    def _traffic(self):
+        step = {"do": "traffic", "signal": self._signal(), "frames": int(self.rng.integers(50, 1500))}
+        if self.rng.random() < 0.5:
+            step["gaps"] = {"count": int(self.rng.integers(1, 4)), "length": [1, 3]}
+        yield step
+
+    def _ready(self):
+        # an overrun freezes the block, which software releases at once
+        yield {"do": "traffic", "signal": self._signal(), "frames": 200,
+               "ready": {"count": int(self.rng.integers(1, 3)), "length": [1, 3]}}
+        yield {"do": "fclear", "mask": 0x3F}
+
+    def _ctrl(self):
+        bits = self.rng.random(4)
+        self.ctrl = dict(adapt_en=bool(bits[0] < 0.6), bypass_lut=bool(bits[1] < 0.2),
+                         bypass_ogain=bool(bits[2] < 0.2), bypass_skew=bool(bits[3] < 0.2))
+        yield dict(do="ctrl", **self.ctrl)
+
+    def _cfg(self):
+        name = list(self.CFG)[int(self.rng.integers(len(self.CFG)))]
+        low, high = self.CFG[name]
+        self.changed.add(name)
+        yield {"do": "cfg", name: int(self.rng.integers(low, high + 1))}
+
+    def _fclear(self):
+        yield {"do": "fclear", "mask": int(self.rng.integers(1, 64))}
+
+    def _xclear(self):
+        yield {"do": "xclear", "mask": int(self.rng.integers(1, 1 << self.build.channels))}
+
+    def _commit(self):
+        # clean windows settle a check of the solver, which a bypass bit would keep waiting
+        self.ctrl = dict(adapt_en=False, bypass_lut=False, bypass_ogain=False, bypass_skew=False)
+        clean = {"do": "windows", "count": 2, "signal": dict(self.TONE)}
+        yield dict(do="ctrl", **self.ctrl)
+        yield {"do": "fclear", "mask": 0x3F}
+        yield clean
+        yield {"do": "bank", "coef": "random", "every": 6, "commit": True, "frames": 300}
+        yield dict(clean)
+
+    def _reset(self):
+        # the register file returns to its reset values, so the core's inputs are set to match
+        yield {"do": "traffic", "frames": 8}
+        yield {"do": "reset", "cycles": int(self.rng.integers(1, 5))}
+        self.ctrl = dict(adapt_en=False, bypass_lut=False, bypass_ogain=False, bypass_skew=False)
+        yield dict(do="ctrl", **self.ctrl)
+        reset = cfg_defaults(self.build)
+        values = {name: reset[name] for name in sorted(self.changed)}
+        yield dict(do="cfg", **values, **self.base)
+        self.changed = set()
+        yield {"do": "traffic", "signal": self._signal(), "frames": 40}
+
+
+def cfg_defaults(build):
+    from .coef import cfg_reset
+    return cfg_reset(build.code_width)
+
+
+class Upset(Flip):
+    upset = True
+
+
+def ruler(step):
+    # bit that changes between the Gray codes of step - 1 and step
+    return (step & -step).bit_length() - 1
 
 
 def checked_core(build):
@@ -788,9 +1093,48 @@ def check_expectations(build, spec, builder, core):
         if ramp >= expect.get("skew_ramp_ps_max", np.inf):
             problems.append(f"skew ramp {ramp:.3f} ps, limit {expect['skew_ramp_ps_max']}")
 
+    if expect.get("ramp_monotone"):
+        chosen = expect["ramp_monotone"]
+        problems += check_ramp(build, builder.commands, core.expected(), expect.get("ramp_margin", 2),
+                               None if chosen is True else chosen)
+
     twin = spec.get("twin")
     if twin:
         problems += compare_twin(build, spec, core, twin)
+    return problems
+
+
+def ramp_starts(commands):
+    starts = []
+    frames = 0
+    for command in commands:
+        if isinstance(command, Frame):
+            frames += 1
+        elif isinstance(command, Comment) and command.text == RAMP_MARK:
+            starts.append(frames)
+    return starts
+
+
+def check_ramp(build, commands, expected, margin=2, chosen=None):
+    # every lane's output over a ramp is non-decreasing, leaving out the frames at either end,
+    # whose skew neighbors lie outside the ramp
+    problems = []
+    starts = ramp_starts(commands)
+    if not starts:
+        return ["no ramp in the scenario"]
+    if chosen is not None:
+        starts = [starts[index] for index in chosen]
+    for first in starts:
+        frames = slice(first + margin, first + build.codes - margin)
+        if not expected.valid[frames].all():
+            problems.append(f"ramp from frame {first} has frames that are not output")
+            continue
+        data = np.asarray(expected.data[frames], dtype=np.int64)
+        falls = np.diff(data, axis=0) < 0
+        for lane in np.flatnonzero(falls.any(axis=0)):
+            frame = first + margin + 1 + int(np.flatnonzero(falls[:, lane])[0])
+            problems.append(f"ramp from frame {first}: lane {lane} (channel {lane % build.channels}) "
+                            f"falls at frame {frame}")
     return problems
 
 

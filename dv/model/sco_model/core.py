@@ -208,6 +208,7 @@ class CoreModel:
         self.parity_cycles = []
         self.table_programs = []
         self.exclusions = []
+        self.upsets = []
         self._reset_state(0)
 
     def _reset_state(self, first):
@@ -231,6 +232,8 @@ class CoreModel:
         self.running = False
         self.last_token = None
         self.token_moved_spare = False
+        self.lock_held_at_token = False
+        self.table_check_before = False
         self.lock_until = 0
         self.last_decision = None
         self.lock_changes = []
@@ -295,6 +298,9 @@ class CoreModel:
             if isinstance(command, Frame):
                 frames.append(command)
                 continue
+            if getattr(command, "upset", False) and command.table in self.tables.spare_tables():
+                self.upsets.append((self.cycle + len(frames), command))
+                continue
             if frames:
                 self._frames_of(frames)
                 frames = []
@@ -318,6 +324,11 @@ class CoreModel:
 
     def command(self, command):
         # every command acts from the next frame
+        if getattr(command, "upset", False) and command.table in self.tables.spare_tables():
+            # kept until the spare is next used, so that a flip in every cycle does not step the
+            # model cycle by cycle
+            self.upsets.append((self.cycle, command))
+            return
         if isinstance(command, Reset):
             self._reset(command.cycles)
         elif not isinstance(command, Comment):
@@ -352,6 +363,9 @@ class CoreModel:
                 pass
             elif isinstance(command, TABLE_REQUESTS):
                 self._table_request(command, cycle)
+            elif isinstance(command, Flip) and getattr(command, "upset", False):
+                # one of a run of flips that leaves no span of cycles with the pair unchanged
+                self.tables.flip(command.table, command.entry, command.bit)
             elif isinstance(command, Flip):
                 job = self.tloop.job
                 spare = range(self.tables.spare * self.build.lanes_per_channel,
@@ -410,12 +424,32 @@ class CoreModel:
         return (self.requests.spare_commit or (check is not None and check.table)
                 or cycle < self.lock_until)
 
+    def _held_lock(self, cycle):
+        # the lock of a swap that stays high through its rollback token and the 32 cycles after it
+        return (self.token_moved_spare and self.lock_held_at_token and self.last_token < cycle
+                and cycle <= self.lock_until - LOCK_GUARD)
+
     def _software_owns(self):
         return not (bool(self.ctrl["adapt_en"]) and not any(self.ctrl["bypass"]) and not self.faults.frozen)
 
+    def _apply_upsets(self, cycle):
+        kept = []
+        for when, flip in self.upsets:
+            if when <= cycle:
+                self.tables.flip(flip.table, flip.entry, flip.bit)
+            else:
+                kept.append((when, flip))
+        self.upsets = kept
+
     def _table_request(self, request, cycle):
+        self._apply_upsets(cycle)
         if not self._software_owns():
             raise StimulusError(f"software spare request at cycle {cycle} while the solver owns the spare")
+        if isinstance(request, TableWrite) and self._held_lock(cycle):
+            # refused whichever set the port targets, because the lock was high before the token
+            self.tables.locked = True
+            request.accepted = self.tables.write(cycle, request.writer, request.pair, request.entries)
+            return
         if self.token_moved_spare and abs(cycle - self.last_token) <= TABLE_GUARD:
             raise StimulusError(f"spare request at cycle {cycle} near a token that moves the spare")
         if isinstance(request, TableWrite):
@@ -434,6 +468,7 @@ class CoreModel:
             self._irq(end, IRQ_VERIFY_DONE)
 
     def _reset(self, cycles):
+        self._apply_upsets(self.cycle)
         if any(isinstance(command, TABLE_REQUESTS) for command in self.commands):
             raise StimulusError("spare set request pending at a reset")
         done = self.stream.flush()
@@ -962,7 +997,14 @@ class CoreModel:
         self.exclusions.append((cycle, code, new))
         after = (self.mask & ~edge[1]) | edge[0]
         if new and bin(after).count("1") >= 2:
-            self._fault(cycle, FAULT_EXCLUSION, new[0])
+            # the stuck and the dead test can exclude in one cycle, and the entry then names
+            # the lowest channel of both
+            fault_key = keys["fault"] + FAULT_EXCLUSION
+            arrivals = self.log.arrivals.get(cycle, [])
+            earlier = [arrival for arrival in arrivals if arrival[0] == fault_key]
+            for arrival in earlier:
+                arrivals.remove(arrival)
+            self._fault(cycle, FAULT_EXCLUSION, min([new[0]] + [arrival[2] for arrival in earlier]))
         self.wakes.add(cycle + 1)
         self.wakes.add(cycle + 2)
 
@@ -998,6 +1040,7 @@ class CoreModel:
             self.wakes.add(cycle + 1)
 
     def _table_program(self, cycle):
+        self._apply_upsets(cycle)
         job = self.tloop.job
         if job is None or job.started:
             return
@@ -1020,6 +1063,7 @@ class CoreModel:
         self.table_programs.append((cycle, job.chan, trace))
 
     def _eligibility(self, cycle, period):
+        self._apply_upsets(cycle)
         job = self.tloop.decision_ahead(period.decision, period.window_log2)
         if job is None:
             return
@@ -1103,6 +1147,7 @@ class CoreModel:
 
         stale = any(period.window_last < token < cycle for token in self.token_cycles)
         table_check = self.coef.check is not None and self.coef.check.table
+        self.table_check_before = table_check
         outcome = self.coef.decide(window["cfg"], before["running"], before["frozen"], verdict.valid,
                                    proposal, window["metric"], retire=sorted(retire),
                                    exclusion_changed=self._exclusion_seen(cycle),
@@ -1185,11 +1230,16 @@ class CoreModel:
     def _token(self, cycle, generation, software):
         generation.check(self.build)
         moved = generation.spare != self.generation.spare
+        self._apply_upsets(cycle)
+        if moved and self.upsets:
+            raise StimulusError(f"token at cycle {cycle} moves a spare that later flips upset")
         if moved and self.tables.busy(cycle):
             raise StimulusError(f"token at cycle {cycle} moves the spare during a verify pass")
         if moved:
             self.tables.change_spare(generation.spare)
         self.token_moved_spare = moved
+        self.lock_held_at_token = moved and self.table_check_before
+        self.table_check_before = False
         if moved:
             self.lock_changes.append(cycle)
             if self.coef.check is None or not self.coef.check.table:
@@ -1231,6 +1281,8 @@ class CoreModel:
             return
         if self._exclusion_seen(cycle) and self.coef.check is not None:
             self.coef.check.cancel = True
+        self.table_check_before = (waiting.spare_commit
+                                   or (self.coef.check is not None and self.coef.check.table))
         outcome = self.coef.software_token(self.cfg, bypass, excluded=self.excluded(self.mask_at(cycle - 1)),
                                            map_apply=waiting.map_apply, lanemap=waiting.lanemap,
                                            commit=waiting.commit, spare_commit=waiting.spare_commit,
@@ -1277,6 +1329,7 @@ class CoreModel:
     # end
 
     def finish(self):
+        self._apply_upsets(self.cycle)
         done = self.stream.flush()
         if done is not None:
             self._taken(done)

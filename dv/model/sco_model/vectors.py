@@ -49,7 +49,22 @@ def main(argv=None):
     parser.add_argument("--build", required=True, help="M,N")
     parser.add_argument("--case", required=True, help="scenario file")
     parser.add_argument("--out", required=True, help="output folder")
+    parser.add_argument("--at", default=None, choices=["top"],
+                        help="run a core scenario at sco_top through the APB")
     args = parser.parse_args(argv)
+
+    if args.at == "top":
+        from . import core_top
+        build = Build.parse(args.build)
+        try:
+            case = core_top.write_top_vectors(build, args.case, args.out)
+        except StimulusError as error:
+            print(f"{args.case}: {error}", file=sys.stderr)
+            return 1
+        frames = sum(isinstance(command, Frame) for command in case.commands)
+        print(f"{case.name} [{build}] at top: {frames} frames, {len(case.accesses)} APB accesses, "
+              f"{len(case.core.windows)} decision points")
+        return 1 if core_report(case, case.spur_limit) else 0
 
     if "scenario" in load_case(args.case):
         from . import regs_vectors

@@ -1,0 +1,659 @@
+import pathlib
+from dataclasses import dataclass
+
+import numpy as np
+
+from .build import LATENCY
+from .cases import Case, CaseBuilder, PlantCodes, check_expectations, checked_core, load_case
+from .core import cfg_reset
+from .core_stimulus import Capture, ExcludeClear, HistRead, HistWrite, LogOverflowClear, LogPop
+from .generation import StimulusError
+from .pipeline import DRAIN
+from .plant import Multitone, Plant, dbfs_amplitude
+from .regs import CONFIG, FULL
+from .stimulus import (CfgSet, Comment, Ctrl, FaultClear, Flip, Frame, OverrangeClear, Ready, Reset,
+                       ShadowWrite, SwReq, TableClear, TableRead, TableVerify, TableWrite,
+                       write_expected, write_stimulus)
+from .tables import WRITER_APB
+
+# register offsets
+CTRL = 0x010
+CMD = 0x014
+STATUS = 0x018
+FAULT = 0x01C
+EXCLUDE = 0x020
+TABLE_VALID = 0x02C
+IRQ_RAW = 0x040
+IRQ_STATUS = 0x048
+MAP_SHADOW0 = 0x060
+MAP_SHADOW1 = 0x064
+MAP_ACTIVE0 = 0x068
+MAP_ACTIVE1 = 0x06C
+MAP_APPLY = 0x070
+COUNT_FIRST = 0x100
+COEF_SEL = 0x200
+COEF_DATA = (0x204, 0x208, 0x20C)
+SPARE_ADDR = 0x240
+SPARE_WDATA = 0x244
+SPARE_RDATA = 0x248
+SPARE_CMD = 0x24C
+SNAP_SEL = 0x220
+SNAP_LO = 0x224
+SNAP_HI = 0x228
+HIST_CTRL = 0x280
+HIST_STATUS = 0x284
+HIST_ADDR = 0x288
+HIST_DATA = 0x28C
+HIST_TOTAL = 0x290
+LOG_HEAD = 0x2C0
+LOG_STATUS = 0x2C4
+LOG_POP = 0x2C8
+
+CONFIG_OFFSET = {name.lower(): offset for name, offset, _, _, _ in CONFIG}
+
+# wait states of the accesses that wait for a port of the core (interface, access timing)
+SPARE_WRITE_WAITS = 1
+SPARE_READ_WAITS = 3
+HIST_READ_WAITS = (3, 4)
+# the bounds, and the waits of a read that no hardware reader delays
+SNAP_READ_WAITS = (3, 4096, 4)
+# the half snapshot is copied at least 28 + 2 + 512 + 127 cycles after a decision point and the
+# full one at least 28 + 2 + 1024 + 128 cycles after it
+SNAP_HALF_SAFE = 600
+SNAP_FULL_SAFE = 1100
+
+CMD_COMMIT = 1 << 0
+CMD_OVR_CLEAR = 1 << 3
+SPARE_VERIFY = 1 << 0
+SPARE_CLEAR = 1 << 1
+SPARE_COMMIT = 1 << 2
+LOG_OVERFLOW = 1 << 8
+LOG_DEPTH = 32
+WARM_UP_TONE = 211e6
+LOG_WINDOW_TOKEN = 0x09
+COUNT_WINDOW, COUNT_INVALID, COUNT_TOKEN, COUNT_OVERRUN, COUNT_PARITY = 0, 1, 5, 6, 7
+IRQ_PARITY = 8
+
+PULSES = (ShadowWrite, FaultClear, ExcludeClear, LogPop, LogOverflowClear, OverrangeClear, TableWrite,
+          TableRead, TableVerify, TableClear, Capture, HistRead, HistWrite)
+
+
+@dataclass
+class TopAccess:
+    """One APB access. The read data may be a function of the cycle that ends with the edge
+    taking the access, evaluated once the core model has run."""
+    write: bool
+    address: int
+    data: object = 0
+    error: bool = False
+    mask: int = FULL
+    min_wait: int = 0
+    max_wait: int = 0
+    start: int = None
+
+    def value(self):
+        return self.data(self.start) if callable(self.data) else self.data
+
+    def refused(self):
+        return bool(self.error() if callable(self.error) else self.error)
+
+    def expected(self):
+        value = self.value()
+        if isinstance(value, tuple):
+            return value
+        return value & FULL, self.mask
+
+    def line(self, build):
+        data, _ = self.expected()
+        return f"apb {int(self.write)} {self.address:04x} {data & FULL:08x} {int(self.refused())}"
+
+    def extra(self):
+        _, mask = self.expected()
+        return f"f {mask if not self.write else FULL:08x} {self.min_wait} {self.max_wait} 0"
+
+
+class ApbTimeline:
+    """The testbench's APB master: back to back in file order, setup then access phase."""
+
+    def __init__(self):
+        self.free = 0
+
+    def place(self, cycle, waits):
+        start = max(cycle, self.free)
+        self.free = start + 2 + waits
+        return start
+
+
+def signed_word(value):
+    return int(value) & FULL
+
+
+class TopTranslator:
+    """Turns core-level port commands into APB accesses and puts each port command at the cycle
+    in which the register file presents it at the core's inputs."""
+
+    def __init__(self, build):
+        self.build = build
+        self.timeline = ApbTimeline()
+        self.cycle = 0
+        self.out = []
+        self.pending = {}
+        self.accesses = []
+        self.effects = []
+        self.fed = 0
+        self.snap_points = set()
+        self.snap_done = set()
+        self.snap_values = {}
+        self.snap_accesses = []
+        self._registers_reset()
+
+    def _registers_reset(self):
+        self.coef_sel = 0
+        self.spare_pair = 0
+        self.spare_copy = 0
+        self.hist_addr = None
+        self.cfg = {}
+        self.ctrl = None
+
+    def _at(self, cycle, command):
+        self.pending.setdefault(cycle, []).append(command)
+
+    def feed_all(self, commands):
+        while self.fed < len(commands):
+            self.feed(commands[self.fed])
+            self.fed += 1
+
+    def feed(self, command):
+        if isinstance(command, Frame):
+            decision = self.cycle - 1
+            if decision in self.snap_points and decision not in self.snap_done:
+                self.snap_done.add(decision)
+                self._snap_reads(decision)
+            self.out += self.pending.pop(self.cycle, [])
+            self.out.append(command)
+            self.cycle += 1
+        elif isinstance(command, Reset):
+            self._reset(command)
+        elif isinstance(command, (Ready, Flip, Comment)):
+            self._at(self.cycle, command)
+        else:
+            self._translate(command)
+
+    def _reset(self, command):
+        if self.timeline.free > self.cycle or any(cycle > self.cycle for cycle in self.pending):
+            raise StimulusError(f"reset at cycle {self.cycle} while APB accesses are queued")
+        self.out += self.pending.pop(self.cycle, [])
+        self.out.append(command)
+        self.cycle += command.cycles + 2
+        self.timeline.free = self.cycle
+        cfg, ctrl = self.cfg, self.ctrl
+        self._registers_reset()
+
+        # the register file resets with the core, so the written values are written again
+        for name in cfg:
+            self._at(self.cycle, CfgSet(name, cfg_reset(self.build)[name]))
+        if ctrl is not None:
+            self._at(self.cycle, Ctrl(False, False, False, False))
+        for name, value in cfg.items():
+            self._translate(CfgSet(name, value))
+        if ctrl is not None and any(vars(ctrl).values()):
+            self._translate(ctrl)
+
+    def access(self, access, effect=None, waits=None):
+        waits = access.min_wait if waits is None else waits
+        access.start = self.timeline.place(self.cycle, waits)
+        self._at(access.start, access)
+        self.accesses.append(access)
+        if effect is None:
+            return None
+        # a register shows a write from the first access cycle, while a pulse or request is
+        # presented in the setup cycle so that it acts at the edge that takes the access
+        cycle = access.start if isinstance(effect, PULSES) else access.start + 1
+        self._at(cycle, effect)
+        self.effects.append((cycle, effect))
+        return cycle
+
+    def write(self, address, data, effect=None, waits=0, max_wait=None):
+        # a request that the register file may refuse ends with PSLVERR when the model refuses it
+        error = False
+        if isinstance(effect, (SwReq, ShadowWrite)):
+            error = lambda effect=effect: getattr(effect, "refused", False)
+        access = TopAccess(True, address, data & FULL, error, min_wait=waits,
+                           max_wait=waits if max_wait is None else max_wait)
+        return self.access(access, effect, waits)
+
+    def read(self, address, data, mask=FULL, waits=0, max_wait=None, error=False):
+        access = TopAccess(False, address, 0 if error else data, error, mask=mask, min_wait=waits,
+                           max_wait=waits if max_wait is None else max_wait)
+        return self.access(access, None, waits)
+
+    def _translate(self, command):
+        build = self.build
+        if isinstance(command, CfgSet):
+            if command.name not in CONFIG_OFFSET:
+                raise StimulusError(f"no register for configuration field {command.name}")
+            self.cfg[command.name] = int(command.value)
+            return self.write(CONFIG_OFFSET[command.name], int(command.value), command)
+        if isinstance(command, Ctrl):
+            self.ctrl = command
+            word = (int(command.adapt_en) | int(command.bypass_lut) << 4 | int(command.bypass_ogain) << 5
+                    | int(command.bypass_skew) << 6)
+            return self.write(CTRL, word, command)
+        if isinstance(command, SwReq):
+            effect = None
+            if command.map_apply:
+                slots = [int(chan) for chan in command.lanemap]
+                self.write(MAP_SHADOW0, sum(chan << (4 * slot) for slot, chan in enumerate(slots[:8])))
+                if build.channels > 8:
+                    self.write(MAP_SHADOW1, sum(chan << (4 * slot) for slot, chan in enumerate(slots[8:])))
+                effect = self.write(MAP_APPLY, 1, SwReq(map_apply=True, lanemap=command.lanemap))
+            if command.commit:
+                effect = self.write(CMD, CMD_COMMIT, SwReq(commit=True))
+            if command.spare_commit:
+                chan = int(command.spare_chan)
+                effect = self.write(SPARE_CMD, chan << 8 | SPARE_COMMIT,
+                                    SwReq(spare_commit=True, spare_chan=chan))
+            return effect
+        if isinstance(command, ShadowWrite):
+            self._select(0, command.chan)
+            return self.write(COEF_DATA[command.kind], signed_word(command.value), command)
+        if isinstance(command, FaultClear):
+            return self.write(FAULT, command.mask, command)
+        if isinstance(command, ExcludeClear):
+            return self.write(EXCLUDE, command.mask, command)
+        if isinstance(command, LogPop):
+            return self.write(LOG_POP, 1, command)
+        if isinstance(command, LogOverflowClear):
+            return self.write(LOG_STATUS, LOG_OVERFLOW, command)
+        if isinstance(command, OverrangeClear):
+            return self.write(CMD, CMD_OVR_CLEAR, command)
+        if isinstance(command, TableWrite):
+            if command.writer != WRITER_APB:
+                raise StimulusError("a spare write of the solver has no APB access")
+            if command.pair != self.spare_pair:
+                self.write(SPARE_ADDR, self.spare_copy << 16 | command.pair)
+            self.spare_pair = (command.pair + 1) % build.pairs
+            word = command.entries[1] << 16 | command.entries[0]
+            return self.write(SPARE_WDATA, word, command, SPARE_WRITE_WAITS, build.pairs + 8)
+        if isinstance(command, TableRead):
+            if command.pair != self.spare_pair or command.copy != self.spare_copy:
+                self.write(SPARE_ADDR, command.copy << 16 | command.pair)
+            self.spare_copy = command.copy
+            self.spare_pair = (command.pair + 1) % build.pairs
+
+            def data(_, request=command):
+                return request.expected[1] << 16 | request.expected[0], FULL
+            access = TopAccess(False, SPARE_RDATA, data, min_wait=SPARE_READ_WAITS,
+                               max_wait=build.pairs + 10)
+            return self.access(access, command)
+        if isinstance(command, TableVerify):
+            return self.write(SPARE_CMD, SPARE_VERIFY, command)
+        if isinstance(command, TableClear):
+            return self.write(SPARE_CMD, SPARE_CLEAR, command)
+        if isinstance(command, Capture):
+            return self.write(HIST_CTRL, command.chan << 8 | 1, command)
+        if isinstance(command, HistRead):
+            return self._hist_read(command)
+        if isinstance(command, HistWrite):
+            raise StimulusError("HIST_DATA is read only, so a histogram word write has no access")
+        raise StimulusError(f"{type(command).__name__} has no APB access")
+
+    def _hist_read(self, command):
+        # each HIST_DATA read asks the port for the word of its code and returns one half
+        code = 2 * command.pair
+        if self.hist_addr != (command.ram, code):
+            self.write(HIST_ADDR, command.ram << 16 | code)
+        self.hist_addr = (command.ram, (code + 2) % self.build.codes)
+        effect = None
+        for half in range(2):
+            request = HistRead(command.ram, command.pair)
+
+            def data(_, request=request, half=half):
+                if request.expected is None:
+                    return 0, 0
+                return (request.expected >> (32 * half)) & FULL, FULL
+            access = TopAccess(False, HIST_DATA, data, min_wait=HIST_READ_WAITS[0],
+                               max_wait=HIST_READ_WAITS[1])
+            effect = self.access(access, request, HIST_READ_WAITS[1])
+        return effect
+
+    def _snap_reads(self, decision):
+        # two entries of every slot in each snapshot, so that every stat is read in some slot
+        channels = self.build.channels
+        reads = [(1, slot, (slot + offset) % 7) for slot in range(channels) for offset in (0, 3)]
+        reads += [(0, slot, (slot + offset) % 8) for slot in range(channels) for offset in (0, 4)]
+        for half, slot, stat in reads:
+            key = (decision, half, slot, stat)
+            self.write(SNAP_SEL, half << 12 | stat << 8 | slot)
+
+            def low(_, key=key):
+                return self.snap_values[key] & FULL, FULL
+
+            def high(_, key=key):
+                value = (self.snap_values[key] >> 32) & 0xFFFF
+                return (value | (0xFFFF0000 if value & 0x8000 else 0)), FULL
+            access = TopAccess(False, SNAP_LO, low, min_wait=SNAP_READ_WAITS[0],
+                               max_wait=SNAP_READ_WAITS[1])
+            self.access(access, None, SNAP_READ_WAITS[2])
+            self.snap_accesses.append((decision, half, access.start))
+            self.read(SNAP_HI, high)
+
+    def _select(self, bank, chan):
+        word = bank << 8 | chan
+        if word != self.coef_sel:
+            self.write(COEF_SEL, word)
+            self.coef_sel = word
+
+    def idle_until(self, cycle):
+        frames = []
+        while self.cycle < cycle:
+            frame = Frame(False, np.zeros(self.build.lanes, dtype=np.int64))
+            frames.append(frame)
+            self.feed(frame)
+        return frames
+
+    def finish(self):
+        if self.pending:
+            raise StimulusError(f"commands left after the last frame at cycles {sorted(self.pending)}")
+        return self.out
+
+
+class TopCaseBuilder(CaseBuilder):
+    """The core scenario with every port command moved to the cycle its APB access reaches
+    the core, so the decision points follow WINDOW_LOG2 as the register file presents it."""
+
+    def __init__(self, build, spec):
+        super().__init__(build, spec)
+        self.translator = TopTranslator(build)
+
+    def _step_cfg(self, step):
+        self._core_only(step)
+        self.feed()
+        for name, value in step.items():
+            if name == "do":
+                continue
+            command = CfgSet(name, int(value))
+            self.commands.append(command)
+            self.feed()
+            if name == "window_log2":
+                effect = self.translator.effects[-1][0]
+                self.window_changes.append((effect, int(value)))
+                self.window_changes.sort()
+
+    # requests that the core scenario makes once a cycle are spread to the rate of their APB
+    # accesses, so the steps after them start when the accesses are done
+    def _step_write(self, step):
+        super()._step_write(dict(step, interval=max(step.get("interval", 1), SPARE_WRITE_WAITS + 2)))
+
+    def _step_read(self, step):
+        spacing = 4 + SPARE_READ_WAITS
+        super()._step_read(dict(step, interval=max(step.get("interval", 2), spacing)))
+
+    def _step_hread(self, step):
+        spacing = 2 + 2 * (2 + HIST_READ_WAITS[1])
+        super()._step_hread(dict(step, interval=max(step.get("interval", 1), spacing)))
+
+    def _step_lpop(self, step):
+        super()._step_lpop(dict(step, every=max(step.get("every", 1), 2)))
+
+    # HIST_DATA is read only, so the words are left as counted and the traffic kept
+    def _step_hwrite(self, step):
+        self._core_only(step)
+        interval = step.get("interval", 1)
+        rams = step.get("rams", list(range(self.build.lanes_per_channel + 1)))
+        writes = len(rams) * len(self._pairs(step.get("pairs", "all")))
+        if "word" not in step:
+            for _ in range(writes):
+                self.rng.integers(0, 1 << 62)
+        self.commands.append(Comment("hwrite step left out, HIST_DATA is read only"))
+        self._emit(writes * interval + 2, step)
+
+    def warm_up(self):
+        # one period of a clean tone, so that the configuration written first is loaded at its
+        # decision point, as the core scenario has it loaded after reset
+        signal = self.signal
+        plant = Plant(self.build, noise=0.3, seed=self.seed + 3)
+        analog = Multitone(WARM_UP_TONE, dbfs_amplitude(-1.0), 0.0)
+        self.signal = PlantCodes(self.build, plant, analog, None)
+        self.commands.append(Comment("one period with the reset configuration in effect"))
+        self._step_windows({"count": 1})
+        self.signal = signal
+
+    def feed(self):
+        self.translator.snap_points |= {point for point in self.decisions()
+                                        if self._snapshots_on(point)}
+        self.translator.feed_all(self.commands)
+
+    def _snapshots_on(self, cycle):
+        enabled = False
+        for when, value in self.snapshot_changes:
+            if when <= cycle:
+                enabled = value
+        return enabled
+
+
+def readback(translator, core, final, build):
+    """Reads after the drain of every value the core model knows at that cycle. The fault log
+    reads take the model that has seen the readback's own pops (final["core"])."""
+    channels = build.channels
+    faults = core.faults.bits
+    generation = core.generation
+    running = bool(core.ctrl["adapt_en"] and not any(core.ctrl["bypass"]) and not faults)
+
+    # the solver owns the shadow bank while adaptation runs, so those reads end with PSLVERR
+    banks = (core.coef.shadow, core.coef.active, core.coef.lastgood)
+    for bank_index, bank in enumerate(banks):
+        for chan in range(channels):
+            translator._select(bank_index, chan)
+            offset, gain, skew = bank.offset[chan], bank.gain[chan], bank.skew[chan]
+            for address, value in zip(COEF_DATA, (offset, gain, skew)):
+                translator.read(address, signed_word(value), error=running and bank_index == 0)
+    translator._select(0, 0)
+
+    bypass = generation.bypass_skew << 2 | generation.bypass_ogain << 1 | generation.bypass_lut
+    status = (bypass << 12 | int(core.coef.check_pending) << 2 | int(bool(faults)) << 1
+              | int(bool(running)))
+    # phase, the busy flags and the token flags follow timing the readback does not pin
+    translator.read(STATUS, status, mask=0x7007)
+    translator.read(FAULT, faults)
+    translator.read(EXCLUDE, core.mask)
+    valid = sum(((generation.valid >> generation.set_of[chan]) & 1) << chan for chan in range(channels))
+    translator.read(TABLE_VALID, valid)
+    lanemap = [int(chan) for chan in generation.lanemap]
+    translator.read(MAP_ACTIVE0, sum(chan << (4 * slot) for slot, chan in enumerate(lanemap[:8])))
+    translator.read(MAP_ACTIVE1, sum(chan << (4 * slot) for slot, chan in enumerate(lanemap[8:])))
+    translator.read(CTRL, int(core.ctrl["adapt_en"]) | core.ctrl["bypass"][0] << 4
+                    | core.ctrl["bypass"][1] << 5 | core.ctrl["bypass"][2] << 6)
+    for name, offset in CONFIG_OFFSET.items():
+        translator.read(offset, int(core.cfg_in[name]))
+
+    # counters and the raw interrupt bits since the last reset
+    first = core.resets[-1][1] if core.resets else 0
+    irq = 0
+    for cycle, mask in core.irq_events().items():
+        if cycle >= first:
+            irq |= mask
+    windows = [record for record in core.windows if record.period.decision >= first]
+    invalid = sum(not record.verdict.valid for record in windows)
+    tokens = sum(cycle >= first for cycle, _, _ in core.tokens)
+    parity = sum(cycle >= first and (mask >> IRQ_PARITY) & 1 for cycle, mask in core.irq_events().items())
+    translator.read(IRQ_RAW, irq)
+    translator.read(IRQ_STATUS, 0)
+    translator.read(COUNT_FIRST + 4 * COUNT_WINDOW, len(windows))
+    # a software token can make a window invalid after its verdict is ready, and whether the
+    # counter then counts it is left open, so the count is not compared after such a window
+    late = any(not record.verdict.valid and record.verdict.reason == LOG_WINDOW_TOKEN for record in windows)
+    translator.read(COUNT_FIRST + 4 * COUNT_INVALID, invalid, mask=0 if late else FULL)
+    translator.read(COUNT_FIRST + 4 * COUNT_TOKEN, tokens)
+    expected = core.expected()
+    lost = expected.overrun & (np.asarray(core.frame_cycles) + LATENCY >= first)
+    translator.read(COUNT_FIRST + 4 * COUNT_OVERRUN, int(lost.sum()))
+    translator.read(COUNT_FIRST + 4 * COUNT_PARITY, parity)
+
+    # the last histogram run since the reset, whose records reset to zero
+    runs = [record for cycle, record in core.run_lines if cycle >= first]
+    hist = 0
+    totals = (0, 0, 0, 0, 0)
+    if runs:
+        record = runs[-1]
+        hist = (int(not record.capture) << 16 | record.chan << 8 | int(record.abandoned) << 2
+                | int(not record.abandoned) << 1)
+        totals = (record.samples, record.rail_low, record.rail_high, record.overrange, record.distinct)
+    translator.read(HIST_STATUS, hist)
+    for index, value in enumerate(totals):
+        translator.read(HIST_TOTAL + 4 * index, value)
+
+    # the fault log, emptied through LOG_POP; a pop of an empty log does nothing
+    def log_status(cycle):
+        count, overflow, _ = fifo_at(final["core"], cycle)
+        return count | int(overflow) << 8, FULL
+
+    def log_head(cycle):
+        count, _, head = fifo_at(final["core"], cycle)
+        if not count:
+            return 0, 1 << 31
+        code, chan, window = head
+        return 1 << 31 | code << 24 | chan << 16 | window, FULL
+
+    translator.read(LOG_STATUS, log_status)
+    for _ in range(LOG_DEPTH):
+        translator.read(LOG_HEAD, log_head)
+        translator.write(LOG_POP, 1, LogPop())
+    translator.read(LOG_HEAD, log_head)
+    translator.read(LOG_STATUS, log_status)
+
+
+def refusing_core(build):
+    """The core model behind the register file, which refuses a commit request or a shadow
+    write on the state that the access meets, as the register descriptions state."""
+    core = checked_core(build)
+    apply_commands = core._apply_commands
+
+    def refused(command, cycle):
+        owned = core._software_owns()
+        waiting = core.requests
+        if isinstance(command, ShadowWrite):
+            return not owned or waiting.commit
+        if not isinstance(command, SwReq):
+            return False
+        if command.map_apply:
+            return waiting.map_apply
+        busy = not owned or core.coef.check_pending or waiting.commits()
+        if command.spare_commit:
+            return busy or not core.tables.verified or core._spare_locked(cycle)
+        return busy
+
+    def apply(cycle):
+        kept = []
+        for command in core.commands:
+            command_refused = refused(command, cycle)
+            if isinstance(command, (SwReq, ShadowWrite)):
+                command.refused = command_refused
+            if not command_refused:
+                kept.append(command)
+        core.commands = kept
+        apply_commands(cycle)
+
+    core._apply_commands = apply
+    return core
+
+
+def fifo_at(core, cycle):
+    changes, _, _ = core.fifo()
+    state = (0, False, None)
+    for when, count, overflow, head in changes:
+        if when <= cycle:
+            state = (count, overflow, head)
+    return state
+
+
+def build_top_case(build, spec, warm_up=True):
+    builder = TopCaseBuilder(build, spec)
+    steps = spec.get("step", [])
+    lead = 0
+    while lead < len(steps) and steps[lead].get("do") == "cfg":
+        lead += 1
+    for step in steps[:lead]:
+        builder._run_step(step)
+    if lead and warm_up:
+        builder.warm_up()
+    for step in steps[lead:]:
+        builder._run_step(step)
+    builder._idle(DRAIN + 8)
+    builder._guard_flips()
+    translator = builder.translator
+    builder.feed()
+    translator.idle_until(max(translator.cycle, translator.timeline.free) + 8)
+
+    # the final state, then the readback, whose pops the model must see as well
+    first = port_commands(translator.out) + [command for cycle in sorted(translator.pending)
+                                             for command in translator.pending[cycle]]
+    probe = refusing_core(build)
+    probe.run([command for command in first if not isinstance(command, TopAccess)])
+    start = translator.cycle
+    final = {}
+    readback(translator, probe, final, build)
+    translator.idle_until(translator.timeline.free + DRAIN)
+    commands = translator.finish()
+
+    core = refusing_core(build)
+    core.snapshot_changes = builder.snapshot_changes
+    core.run(port_commands(commands))
+    final["core"] = core
+    snap_values(translator, core)
+    last = max((cycle for cycle, kind, _ in core.events if kind != "snap"), default=0)
+    if last >= start:
+        raise StimulusError(f"core event at cycle {last}, after the readback started at {start}")
+    # a refused request never reaches the core's inputs
+    commands = [command for command in commands
+                if not (isinstance(command, (SwReq, ShadowWrite)) and getattr(command, "refused", False))]
+    case = Case(name=spec["name"], build=build, level="core", seed=builder.seed, commands=commands)
+    case.expected = core.expected()
+    case.core = core
+    problems = check_expectations(build, spec, builder, core)
+    if problems:
+        raise StimulusError("scenario checks failed: " + "; ".join(problems))
+    case.accesses = translator.accesses
+    return case
+
+
+def snap_values(translator, core):
+    decisions = sorted(record.period.decision for record in core.windows)
+    for cycle, kind, text in core.events:
+        if kind != "snap":
+            continue
+        half, slot, stat, value = (int(field, 16) for field in text.split())
+        decision = max(point for point in decisions if point < cycle)
+        value -= (value >> 47) << 48
+        translator.snap_values[(decision, half, slot, stat)] = value
+    for decision, half, start in translator.snap_accesses:
+        if start - decision > (SNAP_HALF_SAFE if half else SNAP_FULL_SAFE):
+            raise StimulusError(f"snapshot read at cycle {start} too late after decision point {decision}")
+
+
+def port_commands(commands):
+    return [command for command in commands if not isinstance(command, TopAccess)]
+
+
+def write_top_vectors(build, case_path, out):
+    spec = load_case(case_path)
+    if spec.get("level") != "core":
+        raise StimulusError("only core scenarios run at the top through the APB")
+    case = build_top_case(build, spec)
+    out = pathlib.Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    header = [f"case {case.name} build {build} level core at top seed {case.seed}"]
+    write_stimulus(out / "stim.txt", build, case.commands, header)
+    write_expected(out / "expect.txt", case.expected, header + [f"overruns {int(case.expected.overrun.sum())}"])
+    with open(out / "events.txt", "w") as events:
+        for text in header:
+            events.write(f"# {text}\n")
+        for line in case.core.event_lines():
+            if not line.startswith("snap "):
+                events.write(line + "\n")
+    with open(out / "apb.txt", "w") as extras:
+        for text in header:
+            extras.write(f"# {text}\n")
+        for access in case.accesses:
+            extras.write(access.extra() + "\n")
+    return case
