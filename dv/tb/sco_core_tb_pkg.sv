@@ -1280,7 +1280,7 @@ package sco_core_tb_pkg;
       frames++;
     endfunction
 
-    function void apply(sco_command command);
+    virtual function void apply(sco_command command);
       case (command.kind)
         COMMAND_TWRITE, COMMAND_TREAD, COMMAND_TVERIFY: begin
           spare.push(command);
@@ -1447,7 +1447,7 @@ package sco_core_tb_pkg;
       end
     endfunction
 
-    function bit finished();
+    virtual function bit finished();
       return stim_done && reset_remaining == 0 && sync_remaining == 0 && stream.idle()
           && spare.idle() && counters.idle() && snaps.idle() && events.idle()
           && hist_reads.size() == 0;
@@ -1476,6 +1476,44 @@ package sco_core_tb_pkg;
                invariant_checks, swap_checks);
       tally.summary();
       return tally.failed == 0;
+    endfunction
+  endclass
+
+  // a core scenario at sco_top: apb lines drive the bus, and the core lines give the values that
+  // the register file must present at the core's inputs
+  class sco_core_top_bench extends sco_core_bench;
+    sco_apb_master apb;
+    int            port_checks;
+    int            port_failures;
+
+    function new(string directory, int apb_max_wait);
+      super.new(directory);
+      apb = new(directory, tally, apb_max_wait);
+    endfunction
+
+    virtual function void apply(sco_command command);
+      if (command.kind == COMMAND_APB) begin
+        apb.push(command);
+      end else begin
+        super.apply(command);
+      end
+    endfunction
+
+    virtual function bit finished();
+      return super.finished() && apb.idle();
+    endfunction
+
+    // one core input against the port lines, every cycle of a mismatch counted
+    function void check_port(string name, logic [1023:0] expected, logic [1023:0] seen);
+      port_checks++;
+      if (seen !== expected) begin
+        port_failures++;
+        if (port_failures <= PRINT_LIMIT) begin
+          $display("FAIL %s cycle %0d core input %s expected %0h seen %0h", directory,
+                   relative_cycle(), name, expected, seen);
+        end
+        tally.record(1'b0);
+      end
     endfunction
   endclass
 

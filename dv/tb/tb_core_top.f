@@ -1,0 +1,11 @@
+-f rtl/sco_top.f
+dv/tb/sco_tb_pkg.sv
+dv/tb/sco_generation_check.sv
+dv/tb/props/sco_coef_props.sv
+dv/tb/props/sco_datapath_props.sv
+dv/tb/props/sco_hist_ram_props.sv
+dv/tb/props/sco_regs_props.sv
+dv/tb/props/sco_top_props.sv
+dv/tb/sco_freeze_check.sv
+dv/tb/sco_core_tb_pkg.sv
+dv/tb/tb_core_top.sv
