@@ -274,6 +274,10 @@ that edge. While the internal reset is asserted no port accepts a transfer:
      - ``irq_o`` is low from the moment ``rst_ni`` falls
 
 Reset returns every register to its reset value and empties the fault log.
+The period sequencer loads the configuration at the first edge after reset,
+before any access can complete, so the first period after reset runs with the
+reset configuration and a written ``WINDOW_LOG2`` takes effect at the next
+decision point.
 The datapath returns to the reset generation. The correction tables keep
 their contents, but every set is invalid, so no lane reads them until a table
 is committed. The contents of the histogram RAMs are undefined after reset,
@@ -1034,7 +1038,8 @@ takes the read, so it never shows a partly updated value.
      - ``INVALID_COUNT``
      - 31:0
      - RO
-     - windows judged invalid
+     - windows whose verdict is invalid when it is presented; a window that a
+       later token makes invalid is not counted
    * - 0x108
      - ``COMMIT_COUNT``
      - 31:0
