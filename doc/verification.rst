@@ -120,6 +120,20 @@ Unit tests
        monotonicity errors, parity flips in active tables. Checks that no
        lane reads the spare, the read latency of two cycles, and the verify
        time of at most 2^(N−1) + 8 cycles. All builds.
+   * - ``regs_race``
+     - exists
+     - ``sco_regs`` alone, with the testbench in the place of the core. Every
+       row of the concurrent requests of :doc:`interface` that involves the
+       register file, with the hardware event one cycle before, at and one
+       cycle after the edge that takes the access: W1C of every ``IRQ_RAW``
+       and ``FAULT`` bit and of ``PARITY``, ``EXCLUDE`` and
+       ``LOG_STATUS.OVERFLOW``, ``CMD.FAULT_CLEAR``, pops of an empty, partly
+       filled and full log, counter clears and reads, commits at a decision
+       point and ended by their token, a fault or the start of adaptation,
+       ownership and its hand-over by a fault, the spare lock, a verify pass,
+       lane map applies, bank reads, snapshot copies and histogram captures.
+       PRDATA, PSLVERR, ``irq_o`` and every core-side request are checked.
+       Builds (16, 12), (8, 12) and (4, 10).
 
 Datapath tests
 ~~~~~~~~~~~~~~
@@ -172,7 +186,10 @@ Each runs on ``tb_datapath.sv`` from its scenario file.
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-Each runs on ``tb_top.sv`` from its scenario file. The window is 2^12 frames
+The register tests run on ``tb_top.sv`` from their scenario files, and the
+scenarios named after a calibration step run on ``tb_core_top.sv`` through
+the APB. A test whose name has the suffix ``_core`` in ``dv/tests/tests.toml``
+runs the same scenario file on ``tb_core.sv``. The window is 2^12 frames
 (``WINDOW_LOG2`` = 12) unless a test states otherwise.
 
 .. list-table::
@@ -217,30 +234,114 @@ Each runs on ``tb_top.sv`` from its scenario file. The window is 2^12 frames
      - legal applies under traffic, illegal maps refused, an apply while an
        earlier one waits, and an apply while a token is in flight
    * - ``top_commit``
-     - planned
-     - software commit of the shadow bank, its refusals, shadow writes while
-       it waits, the token bound of 90 cycles and the check that follows
+     - exists
+     - CMD.COMMIT refused while adaptation runs, while frozen, with a
+       check pending and while one waits, shadow writes refused while a
+       commit waits, the check that follows and a commit whose limits end
+       next to a decision point
    * - ``top_bypass``
-     - planned
-     - bypass bits through ``CTRL``, the end of adaptation, invalid windows and
-       unchanged latency
+     - exists
+     - every CTRL bypass bit alone and together, tokens on valid and gap
+       frames, the end of adaptation, windows made invalid by a token and
+       the unchanged latency
    * - ``top_converge``
-     - planned
-     - the coefficient loop from default coefficients with plant errors,
-       bit-exact with every commit and log entry compared
+     - exists
+     - the coefficient loop from reset coefficients at W = 12 with plant
+       errors, skew error under 0.1 ps RMS, and the spur target on the
+       tone that follows, bit-exact with every commit and log entry
    * - ``top_rollback``
-     - planned
-     - a commit that worsens the metric, its rollback, the fault after
-       ``FAULT_ROLLBACKS`` rollbacks and the check timeout
-   * - ``top_spare_apb``
-     - planned
-     - preload by pairs, readback of every copy, every verify result, commit
-       requests and their refusals, and writes, reads, ``VERIFY`` and
-       ``CLEAR`` refused while the spare is locked
-   * - ``top_hist_capture``
-     - planned
-     - software capture and readback of every histogram RAM and the run
-       records, compared with the model
+     - exists
+     - a commit made worse by a change of the converter's skew, its
+       rollback, FAULT_ROLLBACKS reached and cleared, and a rollback at
+       CHECK_TIMEOUT
+   * - ``top_tables``
+     - exists
+     - APB preload by pairs, readback of every copy, every verify result
+       that software can provoke (pass, writer, parity, mismatch,
+       monotone), swaps under traffic, a checked swap holding the lock,
+       and SPARE_WDATA, SPARE_RDATA, VERIFY and CLEAR refused while the
+       spare is locked
+   * - ``top_log_capture``
+     - exists
+     - software capture and readback of the histogram RAMs through
+       HIST_DATA, the run records and the fault log through LOG_POP,
+       compared with the model
+   * - ``top_interferer``
+     - exists
+     - an interferer above a sixth of the sample rate, through the
+       register file
+   * - ``top_clipping``
+     - exists
+     - full-scale clipping bursts, through the register file
+   * - ``top_silent``
+     - exists
+     - silent input and DC input, through the register file
+   * - ``top_monotone``
+     - exists
+     - slow ramps over every code of every channel after four table
+       commits, each lane's output checked non-decreasing by the model
+       with skew bypassed, and a ramp through the whole chain compared bit
+       for bit
+   * - ``top_random``
+     - exists
+     - seeded random traffic, gaps, TREADY drops, CTRL and configuration
+       writes, FAULT and EXCLUDE clears, commits and resets, all builds
+   * - ``top_random_coef``
+     - exists
+     - random offsets, gains and skews committed from the shadow bank with
+       adaptation off, the bank's extremes reached through raised limits,
+       back-to-back commits under codes, tones, noise, gaps and TREADY
+       drops, builds (16, 12), (4, 10) and (16, 14)
+   * - ``top_skew_boundary``
+     - exists
+     - software commits that change non-zero skews in mid-tone, with the
+       samples at the token boundary reading the other generation
+   * - ``top_skew_extreme``
+     - exists
+     - rail-to-rail steps under skews of ±32767 and gains from 0.5 to 1.5,
+       committed through the shadow bank
+   * - ``top_skew_spur``
+     - exists
+     - skews of ±4 ps, gains of ±2% and offsets of ±8 LSB corrected by
+       exact coefficients committed through the APB, six tones up to 1.8
+       GHz with every interleaving spur below −70 dBFS
+   * - ``top_parity_flips``
+     - exists
+     - delta, parity and double flips in committed tables, flips under LUT
+       bypass, in an invalid set and in the spare, and the retires they
+       cause
+   * - ``top_lanemap``
+     - exists
+     - MAP_APPLY rotations and random maps under traffic, with
+       coefficients and tables following their channel, builds (16, 12)
+       and (8, 12)
+   * - ``commit_decision``
+     - exists
+     - shadow commits at d − 1, d and d + 1 of a decision point that
+       confirms a check and of one that rolls it back; at the core a
+       commit replaces the pending check, at the top a commit that meets a
+       pending check ends with PSLVERR
+   * - ``lock_after_rollback``
+     - exists
+     - spare writes in the cycles after the rollback token of a spare
+       commit refused, APB preload, read, VERIFY and CLEAR ending with
+       PSLVERR during the lock, and accepted after it
+   * - ``w1c_races``
+     - exists
+     - EXCLUDE W1C at the edge of a new exclusion of the same channel (it
+       stays set) and of another channel, and PARITY and IRQ_RAW W1C
+       during continuous parity events (they stay set)
+   * - ``fault_arith``
+     - exists
+     - the dead and stuck tests exclude the last two channels at one edge;
+       after the fault clear the window program on an empty included set
+       raises LOG_FAULT_ARITHMETIC and freeze
+   * - ``fault_verify``
+     - exists
+     - a Gray-code upset of one spare pair fails the solver's verify pass
+       whatever its timing, with LOG_FAULT_VERIFY naming the run's
+       channel, freeze, the program aborted and the fault clear that ends
+       freeze
    * - ``top_table_rollback``
      - exists
      - rollback of a table swap while a finished run and an APB preload both
@@ -250,23 +351,6 @@ Each runs on ``tb_top.sv`` from its scenario file. The window is 2^12 frames
      - exists
      - a run after an abandoned run and after reset, with the resulting table
        compared with the model
-   * - ``top_interferer``
-     - planned
-     - an interferer above a sixth of the sample rate
-   * - ``top_clipping``
-     - planned
-     - full-scale clipping bursts
-   * - ``top_silent``
-     - planned
-     - silent input and DC input
-   * - ``top_monotone``
-     - planned
-     - a slow ramp over every code of every channel after table commits, with
-       each channel's output checked to be non-decreasing
-   * - ``top_random``
-     - planned
-     - random traffic, gaps, TREADY drops, APB traffic and resets on fixed
-       seeds, all builds
    * - ``test_regs_header``
      - exists
      - a model-side test (``make model-test``) that parses the register
@@ -277,20 +361,171 @@ A release also runs ``top_identity`` on the synthesized netlist, started from
 unknown values in the simulator, and checks that every control output is
 known once the reset ends.
 
+Core scenarios at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each calibration test on ``tb_core.sv`` has a twin on ``tb_core_top.sv``
+that runs the same scenario file on ``sco_top``, with every input of
+``sco_core`` written through the APB and compared at the core's ports, and
+ends with a readback of the coefficient banks, the status, the counters and
+the fault log. A twin first runs one period with the reset configuration,
+because the configuration in effect after reset is loaded before any access
+can change it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Test
+     - Status
+     - Content
+   * - ``top_stats_exact``
+     - exists
+     - ``core_stats_exact`` through the register file
+   * - ``top_stats_dr1``
+     - exists, long
+     - ``core_stats_dr1`` through the register file
+   * - ``top_stats_dr1_w16``
+     - exists
+     - ``core_stats_dr1_w16`` through the register file
+   * - ``top_stats_variation``
+     - exists
+     - ``core_stats_variation`` through the register file
+   * - ``top_stats_variation_excluded``
+     - exists
+     - ``core_stats_variation_excluded`` through the register file
+   * - ``top_period_timing``
+     - exists
+     - ``core_period_timing`` through the register file
+   * - ``top_interferer``
+     - exists
+     - ``core_interferer`` through the register file
+   * - ``top_clipping``
+     - exists
+     - ``core_clipping`` through the register file
+   * - ``top_silent``
+     - exists
+     - ``core_silent`` through the register file
+   * - ``top_gap``
+     - exists
+     - ``core_gap`` through the register file
+   * - ``top_parity``
+     - exists
+     - ``core_parity`` through the register file
+   * - ``top_dead_exclusion``
+     - exists
+     - ``core_dead_exclusion`` through the register file
+   * - ``top_retire_parity``
+     - exists
+     - ``core_retire_parity`` through the register file
+   * - ``top_table_eligibility``
+     - exists
+     - ``core_table_eligibility`` through the register file
+   * - ``top_table_eligibility_w14``
+     - exists, long
+     - ``core_table_eligibility_w14`` through the register file
+   * - ``top_table_rollback_apb``
+     - exists
+     - ``core_table_rollback`` through the register file
+   * - ``top_hist_abandon_apb``
+     - exists
+     - ``core_hist_abandon`` through the register file
+   * - ``top_ownership_abort``
+     - exists
+     - ``core_ownership_abort`` through the register file
+   * - ``top_stuck_exclusion``
+     - exists
+     - ``core_stuck_exclusion`` through the register file
+   * - ``top_stuck_exclusion_power_up``
+     - exists
+     - ``core_stuck_power_up`` through the register file
+   * - ``top_stuck_faults``
+     - exists
+     - ``core_stuck_faults`` through the register file
+   * - ``top_log_capture``
+     - exists
+     - ``core_log_capture`` through the register file
+   * - ``top_exclude_clear_edge``
+     - exists
+     - ``core_exclude_clear_edge`` through the register file
+   * - ``top_freeze_bound``
+     - exists
+     - ``core_freeze_bound`` through the register file
+   * - ``top_target_dnl``
+     - exists
+     - ``core_target_dnl`` through the register file
+   * - ``top_case6_stuck``
+     - exists, long
+     - ``core_case6_stuck`` through the register file
+   * - ``top_case2_tone400``
+     - known issue
+     - ``core_case2_tone400`` through the register file
+   * - ``top_target_latency``
+     - exists
+     - ``core_target_latency`` through the register file
+   * - ``top_target_convergence_short``
+     - exists
+     - ``core_target_convergence_short`` through the register file
+   * - ``top_target_convergence_237``
+     - exists, long
+     - ``core_target_convergence_237`` through the register file
+   * - ``top_target_convergence_1013``
+     - exists, long
+     - ``core_target_convergence_1013`` through the register file
+   * - ``top_target_convergence_1787``
+     - exists, long
+     - ``core_target_convergence_1787`` through the register file
+   * - ``top_target_spur_a``
+     - exists, long
+     - ``core_target_spur_a`` through the register file
+   * - ``top_target_spur_b``
+     - exists, long
+     - ``core_target_spur_b`` through the register file
+   * - ``top_case1_broadband``
+     - exists, long
+     - ``core_case1_broadband`` through the register file
+   * - ``top_case1_link``
+     - exists
+     - ``core_case1_link`` through the register file
+   * - ``top_case3_alias``
+     - exists, long
+     - ``core_case3_alias`` through the register file
+   * - ``top_case4_gaussian``
+     - exists, long
+     - ``core_case4_gaussian`` through the register file
+   * - ``top_invariants``
+     - exists
+     - ``core_invariants`` through the register file
+   * - ``top_stats_exact_all``
+     - exists, long
+     - ``core_stats_exact`` through the register file
+   * - ``top_invariants_all``
+     - exists, long
+     - ``core_invariants`` through the register file
+
 Calibration tests
 ~~~~~~~~~~~~~~~~~
 
 These tests cover the statistics, histogram, solver, coefficient and health
-units. In the Testbench column, top is ``tb_top.sv``, and ``coef``,
+units. In the Testbench column, top is the top level, and ``coef``,
 ``solver`` and ``hist`` are the unit testbenches in ``dv/tb``, which drive
-their unit alone. The calibration tests still run on ``tb_core.sv``, with
-the configuration and software requests driven at the core's ports, until
-they are moved to the top through the register file. ``stats_exact``,
-``stats_dr1``, ``stats_variation``, ``period_timing``, ``decision_rows``,
-``limiter``, ``solver_exact``, ``invariants``, ``retire_parity``,
-``hist_unit``, ``table_eligibility``, ``stuck_exclusion``, ``target_dnl``,
-``case1_broadband``, ``case2_tone400``, ``case3_alias``, ``case4_gaussian``
-and ``case6_stuck`` exist under these names, and the rest are planned. ``dv/tests/tests.toml``
+their unit alone. A calibration test at the top level runs twice from one
+scenario file: on ``tb_core.sv``, with the configuration and software requests
+driven at the core's ports, and as its twin ``top_<name>`` on
+``tb_core_top.sv``, with every core input written through the APB (see `Core
+scenarios at the top level`_). ``stats_exact``, ``stats_dr1``,
+``stats_variation``, ``period_timing``, ``decision_rows``, ``limiter``,
+``solver_exact``, ``invariants``, ``retire_parity``, ``hist_unit``,
+``table_eligibility``, ``stuck_exclusion``, ``freeze_bound``,
+``ownership_abort``, ``case1_broadband``, ``case2_tone400``, ``case3_alias``,
+``case4_gaussian`` and ``case6_stuck`` exist under these names.
+``sw_token_window``, ``step_schedule``, ``metric_check``,
+``sw_commit_baseline``, ``table_program_exact``, ``run_verdict``,
+``health_verdicts`` and ``fault_log`` are planned as named. Parts of their
+content run in other tests (``coef_sw_tokens``, ``top_regs_decision``,
+``commit_decision``, ``decision_rows``, ``solver_exact``,
+``core_log_capture``, ``top_hist_abandon`` and the corner-case tests), which
+do not cover every line of their rows. ``dv/tests/tests.toml``
 lists each test with its builds, and marks the runs of hours as long. Every
 run is compared bit for bit with the model in addition to the checks listed.
 The window is 2^12 frames unless the line states otherwise.
@@ -591,11 +826,15 @@ Corner cases
 Formal proofs
 -------------
 
-Each proof runs in SymbiYosys at a small size, and each property is also
-written as a concurrent assertion that runs in simulation. The proofs use
-L = 8 lanes and M = 4 channels (P = 2). A proof in prove mode states its
-induction depth, and a bounded proof states its depth. An undecided proof
-fails.
+Each proof runs in SymbiYosys at a small size (L = 8 lanes, M = 4 channels,
+N = 4 bits, so P = 2) by k-induction, with a base case from reset as long as
+its induction depth. An undecided or timed-out proof fails. Every property
+that a proof asserts, the invariants that close its induction included, is
+also a concurrent assertion in simulation, in the unit or in a checker of
+``dv/tb/props`` that is bound into it. The rules that a proof assumes of the
+units around it are assertions in the top-level simulation. ``make formal``
+runs the six jobs side by side as part of continuous integration, and
+``formal/README.rst`` lists every property with its assertion in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -606,40 +845,49 @@ fails.
      - Property
      - Size and depth
    * - ``formal/tblmap``
-     - exists
+     - passes
      - the table set map stays a permutation of the sets and the spare, no
        table is written in a cycle in which a lane reads it, and only the
        spare set is written
-     - ``sco_lutpool`` at N = 4 with free inputs, prove mode, base case 4
-       cycles, induction depth 4
+     - ``sco_lutpool`` with free inputs, base case 4 cycles, induction
+       depth 4
    * - ``formal/generation``
-     - exists
+     - passes
      - a commit never mixes banks: tokens at least 30 cycles apart with the
        pending generation stable, a commit bank that is the active bank plus
        whole limited updates, a rollback that restores last-good exactly, and
        every stage selecting the coefficients of one generation for a whole
        frame
-     - ``sco_period``, ``sco_coef`` and ``sco_datapath`` at L = 8, M = 4,
-       N = 4, prove mode, base case 4 cycles, induction depth 4
-   * - ``formal/hist_once``
-     - exists
-     - each histogram increment lands exactly once, with repeated codes in
-       the pipeline
-     - ``sco_hist`` at L = 8, M = 4, N = 4, prove mode, base case 16 cycles,
-       induction depth 16
+     - ``sco_period``, ``sco_coef`` and ``sco_datapath``, base case 4 cycles,
+       induction depth 4
    * - ``formal/window_commit``
-     - exists
+     - passes
      - an invalid window never commits, and no commit issues while a check
        is pending
-     - ``sco_period`` and ``sco_coef`` at M = 4, N = 4 with the full window
-       and solve slot, prove mode, base case 4 cycles, induction depth 4
+     - ``sco_period`` and ``sco_coef`` with the full window and solve slot,
+       base case 4 cycles, induction depth 4
+   * - ``formal/hist_once``
+     - passes
+     - each histogram increment lands exactly once, with repeated codes in
+       the pipeline
+     - ``sco_hist``, base case 16 cycles, induction depth 16
    * - ``formal/freeze_bound``
-     - exists
+     - passes
      - every fault reaches freeze within 3 cycles of its condition at the
        source, the bound of :doc:`health`
-     - the fault and exclusion slice of ``sco_health`` at L = 8, M = 4,
-       N = 4, every fault source free, prove mode, base case 6 cycles,
-       induction depth 6
+     - the fault and exclusion slice of ``sco_health``, every fault source
+       free, base case 6 cycles, induction depth 6
+   * - ``formal/regs_ownership``
+     - passes
+     - no request reaches the shadow bank, the spare set or the histogram
+       RAMs while adaptation runs, and such an access ends with PSLVERR in its
+       first access cycle; every ``MAP_APPLY``, ``CMD.COMMIT`` and
+       ``SPARE_CMD.COMMIT`` request is cleared by exactly one token that
+       carried it or one cancellation; every APB access ends within the wait
+       states of :doc:`interface`
+     - ``sco_regs`` with every input free and the answers of the core
+       bounded as in :doc:`interface` and :doc:`datapath`, base case 8
+       cycles, induction depth 8
 
 Cover points
 ------------
@@ -740,12 +988,79 @@ testbench, and the coverage run requires each to be hit at least once.
 Coverage
 --------
 
-Coverage is measured once every unit runs at the top level, and the target
-``make coverage`` does not exist before then. It runs the whole suite under
-Verilator with line and branch coverage and merges the results. Lines and branches must each reach 90% of the
-RTL. Every exclusion is listed with its reason in ``dv/coverage/exclusions``,
-and code under ``ifndef SYNTHESIS`` is not counted. Cover points are read from
-the coverage data file, and an unhit cover point fails the run.
+``make coverage`` runs after ``make test``. It builds every testbench of the
+test list again under Verilator with line coverage and cover properties
+(``--coverage-line --coverage-user``), with assertions on and the defines of
+the test builds, in ``build/coverage``. It then runs every test that is not
+marked long on the builds and seeds of ``dv/tests/tests.toml``, with vector
+folders generated as in ``make test``. ``verilator_coverage`` merges the data
+files of all runs, and ``dv/coverage/run.py`` checks the merged file. The
+merged file is also written as an lcov ``.info`` file and as annotated
+sources in ``build/coverage``.
+
+Verilator counts a block of statements, each case item included, as a line
+point, and each arm of an ``if`` or of a conditional operator as a branch
+point. A point is counted once per source location, and it is hit when any
+instance of its module hit it in any build. Only files in ``rtl/`` are
+counted. The macro models in ``rtl/asap7/models`` and code under
+``ifndef SYNTHESIS`` are left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Pass condition
+   * - lines
+     - at least 90% of the line points hit
+   * - branches
+     - at least 90% of the branch points hit
+   * - cover properties
+     - every ``SCO_COVER`` property hit at least once, unless excluded
+   * - plan cover points
+     - every cover point of the table above recorded by a property
+       (``dv/coverage/plan.toml``), and each of its properties hit
+   * - exclusions
+     - every entry of ``dv/coverage/exclusions.toml`` has a reason and still
+       matches a point
+   * - data files
+     - every test leaves a coverage file that can be read
+
+An exclusion names the file, the line and the kind of point, with the text of
+the line, so that an edit that moves the statement makes the exclusion stale.
+Only code that no stimulus can reach is excluded: the default of a fully
+decoded case, a decoder arm for a microcode encoding that the generated ROM
+never uses, and a clamp behind a legality check of the register file. Note
+that Verilator never counts a case item or an ``if`` arm whose statement is a
+function ``return``, so such points are excluded by a pattern rather than one
+by one. A point that a test could reach but none does stays in the figures
+and is listed in the report with the tests expected to reach it.
+
+Results
+~~~~~~~
+
+Measured over the 60 tests that ``make test`` ran at the time (122 runs on their builds and
+seeds), all passing. Points are counted after the exclusions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Hit
+     - Goal
+   * - line points
+     - 876 of 879 (99.7%)
+     - 90%
+   * - branch points
+     - 1049 of 1060 (99.0%)
+     - 90%
+   * - ``SCO_COVER`` properties
+     - 85 of 97
+     - every one
+   * - plan cover points
+     - 17 of 27, 2 not hit and 8 with no property yet
+     - every one
 
 Mutants
 -------
