@@ -56,8 +56,10 @@ with its fix and the test or run that covers it.
        passed the table read stage 32 cycles later.
      - lutpool (locked spare refuses writes); top_table_rollback, a table
        swap rolled back by a retire during its check while a finished run
-       waits for the locked spare, tables compared through the output (core
-       level; the APB preload at the same time waits for the top-level move)
+       waits for the locked spare, tables compared through the output, on the
+       core and through the register file (top_table_rollback_apb);
+       lock_after_rollback, APB preload, read, VERIFY and CLEAR refused in
+       the cycles after a rollback token and accepted after them
    * - DR-4
      - Channel 7 is stuck at mid-code and is excluded. Its samples still
        reach the second-difference sums of slots 7 to 9 and the lag sums of
@@ -94,7 +96,8 @@ with its fix and the test or run that covers it.
        freeze, map change, exclusion of its channel or change of ownership.
      - hist_unit (unit testbench, random RAM content at start and a run
        after an abandoned run); top_hist_abandon, every abandon cause and then
-       a clean run whose table is compared with the model (core level)
+       a clean run whose table is compared with the model, on the core and
+       through the register file (top_hist_abandon_apb)
    * - DR-7
      - On the (4,10) build only two of a channel's eight lanes were counted.
        After 2^18 samples per channel the histogram held 2^16 counts, and the
