@@ -298,7 +298,7 @@ module sco_coef
 
   assign bypass_change = ctrl_i.bypass != gen_q.bypass;
   assign sw_change = bypass_change || sw_req_i.map_apply || commit_waiting || spare_waiting;
-  assign sw_blocked = commit_waiting && (sw_state_q != SW_READY || sw_start);
+  assign sw_blocked = commit_waiting && (sw_state_q != SW_READY || sw_start || period_i.decision);
   assign sw_issue      = sw_change && !sw_blocked && !token_q && flight_q <= FLIGHT_W'(1)
       && !sw_guard && !decide;
 
@@ -701,5 +701,9 @@ module sco_coef
              event_q.decision && event_q.confirm && event_q.action == ACTION_COMMIT)
   `SCO_COVER(timeout_c, event_q.rollback && event_q.rollback_code == LOG_ROLLBACK_TIMEOUT)
   `SCO_COVER(commit_over_check_c, sw_issue && (commit_waiting || spare_waiting) && check_q.pending)
+
+  `SCO_COVER(
+      sw_token_delayed_c,
+      sw_change && !sw_blocked && !token_q && flight_q <= FLIGHT_W'(1) && (sw_guard || decide))
 
 endmodule

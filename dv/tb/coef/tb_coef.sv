@@ -693,7 +693,9 @@ module tb_coef;
       bit change;
       bit guard;
       r_retire |= parity_chan_i;
-      ready = commit_w && cycle >= r_commit_since + SHADOW_LIMITS_CYCLES;
+      // the limits start again in the cycle after a decision point, so no commit token lands there
+      ready = commit_w && cycle >= r_commit_since + SHADOW_LIMITS_CYCLES
+          && !(period_i.phase == PHASE_SOLVE && period_i.count == COUNT_FRAME_W'(SOLVE_LAST));
       change = ctrl_i.bypass != r_gen.bypass || sw_req_i.map_apply || ready || spare_w;
       guard  = period_i.phase == PHASE_SOLVE && period_i.count >= COUNT_FRAME_W'(SOLVE_LAST - 30)
           && period_i.count < COUNT_FRAME_W'(SOLVE_LAST);
