@@ -325,9 +325,10 @@ taken keeps its resource until it completes.
 
 A change of ownership aborts the window program and the table program,
 abandons the histogram run and marks the spare unwritten (writer tag none,
-not verified). The solver's requests and the APB's pass through one table
-port in the order they are issued, so a solver write still in flight is
-written before the first APB write.
+not verified). The solver drops a table write that the table port has not
+taken when ownership changes. The solver's requests and the APB's pass
+through one table port in the order they are issued, so a solver write that
+the port has taken is written before the first APB write.
 
 A locked spare refuses every writer, whoever owns it. The lock is asserted
 in the cycle in which the token of a table swap issues, or earlier when an

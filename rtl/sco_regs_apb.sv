@@ -80,4 +80,19 @@ module sco_regs_apb
   `SCO_ASSERT_KNOWN(pslverr_known, pslverr_o)
   `SCO_COVER(wait_state, busy_q && !done_q)
 
+`ifndef SYNTHESIS
+  // access taken at the first edge after reset
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  `SCO_COVER(take_after_reset, take_o && !started_q)
+`endif
+
 endmodule

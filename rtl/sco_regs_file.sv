@@ -589,4 +589,27 @@ module sco_regs_file
   `SCO_COVER(apply_refused, take_i && addr_i == ADDR_MAP_APPLY && write_i && refused)
   `SCO_COVER(shadow_write, shadow_wr_o.valid)
 
+`ifndef SYNTHESIS
+  // causes of PSLVERR
+  logic range_checked;
+  logic solver_owned;
+  logic request_checked;
+
+  assign range_checked = cfg_hit || addr_i inside {ADDR_COEF_SEL, ADDR_SNAP_SEL, ADDR_SPARE_ADDR,
+      ADDR_HIST_ADDR};
+  assign solver_owned = addr_i inside {ADDR_SPARE_WDATA, ADDR_SPARE_RDATA, ADDR_HIST_DATA}
+      || (coef_bank_q == BANK_SHADOW && addr_i inside {ADDR_COEF_OFFSET, ADDR_COEF_GAIN,
+      ADDR_COEF_SKEW}) || (write_i && addr_i == ADDR_SPARE_CMD && wdata_i[2:0] != '0)
+      || (write_i && addr_i == ADDR_HIST_CTRL && wdata_i[0]);
+  assign request_checked = addr_i inside {ADDR_CMD, ADDR_MAP_APPLY, ADDR_SPARE_WDATA,
+      ADDR_SPARE_CMD, ADDR_HIST_CTRL};
+
+  `SCO_COVER(error_address, take_i && (addr_i[1:0] != 2'b00 || !mapped))
+  `SCO_COVER(error_strobe, take_i && write_i && mapped && strb_i != '1)
+  `SCO_COVER(error_read_only, take_i && write_i && mapped && strb_i == '1 && read_only)
+  `SCO_COVER(error_illegal, take_i && write_i && refused && range_checked)
+  `SCO_COVER(error_owned, take_i && running && solver_owned)
+  `SCO_COVER(error_refused, take_i && write_i && refused && !running && request_checked)
+`endif
+
 endmodule

@@ -385,4 +385,6 @@ module sco_skew_pass
   `SCO_COVER(token_valid, ctl_o.token && ctl_o.valid)
   `SCO_COVER(token_gap, ctl_o.token && !ctl_o.valid)
 
+  `SCO_COVER(token_after_gap, token_q[STAGE_WINDOW] && valid_q[STAGE_WINDOW] && !tail_valid_q)
+
 endmodule

@@ -529,4 +529,8 @@ module sco_solver
   `SCO_ASSERT_KNOWN(solver_done_known, done_q)
   `SCO_ASSERT_KNOWN(solver_fault_known, arith_fault_o)
 
+  // a table write between the execution stage and the port as ownership changes
+  `SCO_COVER(solver_owner_change_write,
+             running_i != running_q && (tbl_q.valid || tbl_push || tbl_write_x1))
+
 endmodule

@@ -349,4 +349,13 @@ module sco_solver_seq
   `SCO_ASSERT(seq_chunk_length,
               chunk_q && !spare_lock_i |-> chunk_cycles_q <= CHUNK_COUNT_W'(CHUNK_CYCLES))
 
+`ifndef SYNTHESIS
+  // skew ring closed across one excluded slot
+  logic double_link;
+
+  assign double_link = uop.guard == GUARD_CF_SKEW && uop.op == OP_MOV && uop.bsrc == BSRC_SQRT;
+
+  `SCO_COVER(seq_double_link, !in_table && issue_o && enable_o && double_link)
+`endif
+
 endmodule
