@@ -16,7 +16,7 @@ VERILATOR_CACHE = OBJCACHE=ccache CCACHE_DIR=$(CURDIR)/build/ccache CCACHE_NOHAS
   CCACHE_SLOPPINESS=pch_defines,time_macros
 endif
 
-.PHONY: all ci lint test test-long elab formal mutants model-test model-targets synth pnr clean
+.PHONY: all ci lint test test-long elab formal mutants coverage model-test model-targets synth pnr clean
 
 all: lint test elab
 
@@ -97,6 +97,10 @@ formal: | build
 
 mutants:
 	$(VERILATOR_CACHE) python3 dv/mutants/run.py --jobs $(NPROC)
+
+# line, branch and cover point coverage of the test list, in builds of its own
+coverage:
+	$(VERILATOR_CACHE) python3 dv/coverage/run.py --jobs $(NPROC)
 
 clean:
 	rm -rf build

@@ -13,9 +13,9 @@ Every unit of the block is built and runs end to end in `sco_top`: the
 datapath, the statistics, the solver's window and table programs, the
 coefficient unit with its decision points, checks and rollbacks, the
 histogram unit and the table loop, the health unit with exclusion, faults,
-freeze and the fault log, and the APB4 register file with its interrupt. The
-calibration tests still drive `sco_core` at its ports, and only the register
-tests run through the APB at the top (see Known issues).
+freeze and the fault log, and the APB4 register file with its interrupt.
+Every calibration scenario runs at `sco_top` with each input of the
+calibration core written through the APB, and again at the core's own ports.
 
 ```
  adc_code/ovr ──► ingress ──► lutpool ──► ogain ──► skew ──► egress ──► AXI4-Stream
@@ -128,20 +128,27 @@ default build is (16, 12).
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make test`, `make
-elab` and `make mutants`. `.ci/run` installs what is missing and calls it.
-The tools are Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys, Python
-3.11 with NumPy and pytest, and the four tools listed in `tools/README.rst`.
+The test command is `make ci`. It runs `make lint`, `make test`, `make elab`
+and `make formal` side by side, then `make mutants` once `make test` has
+finished, and prints the reports in that order, each failed step followed by
+a `FAIL make <step>` line. `.ci/run` installs what is missing and calls it.
+`dv/run_tests.py` builds each testbench once per build, starts a run as soon
+as its build and vectors exist, and keeps vectors in `build/vector_cache/`
+under a hash of the model, scenario, build and level. Verilator's C++ goes
+through ccache in `build/ccache/`. The tools are Verilator 5.052, slang 11,
+Yosys 0.69 with SymbiYosys, Python 3.11 with NumPy and pytest, and the four
+tools listed in `tools/README.rst`.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the six builds (16,12), (8,12), (4,12), (16,10), (16,14), (4,10) |
-| `make test` | the model's own tests, then every test of `dv/tests/tests.toml` not marked long, under Verilator (random initial state) and the simulator |
+| `make test` | the model's own tests in four processes, beside every test of `dv/tests/tests.toml` not marked long, under Verilator (random initial state) and the simulator |
 | `make elab` | synthesis reads the whole design on every build and refuses latches, loops, undriven and multiply driven nets |
+| `make formal` | the six proofs in `formal/`, side by side, each within 10 minutes |
 | `make mutants` | the mutant table of the units whose tests pass |
+| `make coverage` | line, branch and cover point coverage over the test list, with the exclusions of `dv/coverage/exclusions.toml` (outside CI, see Known issues) |
 | `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 (hours, outside CI) |
 | `make model-targets` | the model's closed loop for targets 1 and 2 at W = 16, three plant seeds at (16, 12) and one at (8, 12) and (4, 12) (outside CI) |
-| `make formal` | the proofs in `formal/` (outside CI for now) |
 | `make synth` | synthesis of `sco_top`, or of `SYNTH_TOP`, at the slow corner (outside CI) |
 
 ## Measured results
@@ -168,6 +175,8 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
 | solver table program, worst case from the microcode | 59,511 (N = 10), 237,687 (N = 12) and 950,391 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
 | each histogram increment lands exactly once, forwarding included | proved, k-induction depth 16, base case 16 cycles, `sco_hist` at L = 8, M = 4, N = 4 | `make formal` |
 | every fault reaches freeze within 3 cycles of its source | proved, k-induction depth 6, base case 6 cycles, the fault slice of `sco_health` at L = 8, M = 4, N = 4 with every source free | `make formal` |
+| ownership of the shadow bank, spare set and histogram RAMs while adaptation runs, each software request cleared exactly once, every APB access within its wait states | proved, k-induction depth 8, base case 8 cycles, `sco_regs` at L = 8, M = 4, N = 4 with every input free; every proved property also runs as a concurrent assertion in the testbenches | `make formal` |
+| line and branch coverage of the RTL over the 60 tests `make test` held before the top-level twins were added (122 runs) | lines 876 of 879 (99.7%), branches 1049 of 1060 (99.0%) against 90%; 85 of 97 cover properties hit at that time | `make coverage` |
 | synthesis of `sco_datapath`, tables on `fakeram7_2048x39`, before the skew passes' exclusion fill | 269,506 cells, 45,158 of them flip-flops, met with 15 ps to spare | `make synth SYNTH_TOP=sco_datapath` |
 | synthesis of `sco_stats` | 372,181 cells, 84,264 of them flip-flops, met with 28 ps to spare | `make synth SYNTH_TOP=sco_stats` |
 | synthesis of `sco_solver`, scratch on 16 `fakeregfile_128x64`, before the table program | 33,169 cells, 4,676 of them flip-flops, met with 33 ps to spare | `make synth SYNTH_TOP=sco_solver` |
@@ -176,14 +185,22 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
 
 ## Known issues
 
-- The calibration and datapath scenarios, the four targets' tests and the
-  corner cases still drive `sco_core` or `sco_datapath` at their ports. Only
-  the register tests (`top_regs`, `top_regs_random`, `top_reset_apb`,
-  `top_irq`, `top_lanemap_apply`, `top_regs_concurrent`, `top_regs_decision`,
-  `top_regs_spare`, `top_regs_counters`) run through the APB at `sco_top`.
-  They do not cover a software commit at a decision point that confirms or
-  rolls back a check, the spare lock after a rollback token, or W1C races on
-  `EXCLUDE` and `PARITY`, which the APB alone cannot provoke.
+- The top-level twins run the calibration scenarios through the register
+  file with a few adaptations to the bus, listed in `dv/tb/README.rst`: a
+  twin first runs one period with the reset configuration, accesses that the
+  core scenario makes once a cycle are spread to the rate of the APB, and
+  `hwrite` steps are left out because `HIST_DATA` is read only. The readback
+  at the end of a twin masks `STATUS.PHASE` and the busy bits, and does not
+  read `COMMIT_COUNT`, `TABLE_COUNT`, `ROLLBACK_COUNT`, `STUCK`, `PARITY`,
+  `OVR_COUNT`, `SPARE_STATUS`, `SNAP_WINDOW` or `MAP_SHADOW*`. The long twins
+  other than `top_target_dnl` were not run. The datapath content reaches the
+  top through software only where software can set it: a skew of −32768 and a
+  gain of 262143 cannot be committed, and `top_monotone` checks its ramps
+  with the skew correction bypassed.
+- The datapath scenarios `dp_counters` and `dp_excluded` have no scenario of
+  their own at the top; the counters are read through the APB by
+  `top_overrange` and `top_regs_counters`, and an exclusion by
+  `top_stuck_exclusion`.
 - `case2_tone400` fails (listed as a known issue in `dv/tests/tests.toml`).
   Under the 400 MHz tone the windows are invalid for spread and nothing is
   excluded, as specified, but the dead channel of its second part, under a
@@ -192,12 +209,9 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
   excluded. A dead channel is excluded only under low-frequency traffic or
   with `OOB_RATIO` raised (`dead_exclusion` does the latter). This is a weakness
   of the verdict order, not of the test.
-- Long runs not made for this change: `case6_stuck` on the RTL (its model
-  check passes at 0.006 ps RMS), `table_eligibility_w14`, `target_spur_b`,
-  `case4_gaussian`, `stats_dr1` and the `_all` unit runs. The arithmetic and
-  verify faults are not raised in any core scenario (they need a forced
-  exception or a corrupted spare); their freeze bound is covered by the proof
-  and the testbench's freeze checker only.
+- Long runs not made for this change: `table_eligibility_w14`, `target_spur_b`,
+  `case4_gaussian`, `stats_dr1` and the `_all` unit runs. `case6_stuck` ran on the RTL at the core
+  (3,344,580 checks passed, skew error 0.006 ps RMS) but not as its top twin.
 - Target 1 is measured on the RTL from 100 to 900 MHz and on the model's
   closed loop with four traffic tones and a sweep that avoids the exact
   k·fs/(2M) frequencies, and target 2 on the RTL with one plant seed, not yet
@@ -238,10 +252,27 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
   loop can worsen INL on Gaussian input and needs a broadband signal.
 - The coefficient unit's own testbench (`dv/tb/coef`) has a reference
   written by the unit's designer, which follows the RTL's structure. The
-  independent check of that unit is the core-level tests against the model.
-- Line and branch coverage is not collected yet, and the five proofs run
-  outside CI (`make formal`, 5 of 5 proved on the landed tree), until every
-  calibration test runs at the top level.
+  independent check of that unit is the core-level and top-level tests
+  against the model. The reference shared the defect fixed in this change (a
+  shadow commit's token in the cycle after a decision point, where its limits
+  start again), which `top_commit` found against the model.
+- The proof of the register file and a simulation assertion assume that the
+  snapshot port grants the software reader within 4093 cycles, which gives
+  the 4096 wait states of `SNAP_LO`. `doc/core.rst` does not state that bound
+  for the hardware readers.
+- Coverage does not run in CI yet. `make coverage` builds every testbench a
+  second time with coverage and runs the whole list again, which doubles the
+  test step; it was run once over the 60 tests before the top-level twins
+  (figures above). At that time 12 cover properties were not hit (among them
+  the spread verdict, the rail and few-codes run verdicts, the verify fault
+  and the spare and snapshot ports held waiting), and the ownership change
+  with a solver table write in flight and four log codes (`window_bypass`,
+  `window_spread`, `run_few_codes`, `run_rail`) are still reached by no test
+  in the list. Verilator counts no case item or `if` arm whose statement is a
+  function `return`, so those points are excluded by a pattern.
+- The arithmetic fault is raised by legal data in one case only: the dead and
+  stuck tests exclude the last two included channels at one edge
+  (`fault_arith`); `doc/estimators.rst` states it.
 - CI takes about 38 minutes on a clean clone with 8 cores (`.ci/run`: lint
   12 of 12, model tests 336 passed with 2 listed expected failures and 4
   register-scenario builds skipped on purpose because those scenarios are
