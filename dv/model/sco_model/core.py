@@ -94,10 +94,11 @@ class Stream:
     """Datapath up to the statistics tap. A frame is finished once the frame after it and the
     exclusion mask that fills both are known."""
 
-    def __init__(self, build, tables, masks):
+    def __init__(self, build, tables, masks, parity=None):
         self.build = build
         self.tables = tables
         self.masks = masks
+        self.parity = parity
         self.restart()
 
     def restart(self):
@@ -122,6 +123,9 @@ class Stream:
                      tau=np.broadcast_to(generation.lane_skew(build), codes.shape).copy(),
                      valid=valid, overrange=overrange, parity=parity_error & valid[:, None],
                      channels=np.broadcast_to(generation.lane_channels(build), codes.shape).copy())
+        if self.parity is not None:
+            # parity needs no mask, so its events are known before the frames are finished
+            self.parity(first_cycle, chunk["parity"], chunk["channels"])
         return self._finish(chunk, keep=MASK_LEAD)
 
     def flush(self):
@@ -170,7 +174,7 @@ class CoreModel:
         self.measuring = False
         self.measure_tone = None
         self.tables = TablePool(build)
-        self.stream = Stream(build, self.tables, self._masks_seen)
+        self.stream = Stream(build, self.tables, self._masks_seen, self._parity_seen)
         self.coef = coef_unit.CoefUnit(build)
         # the coefficient unit limits a shadow commit, one channel at a time, before its token
         self.shadow_limit_cycles = 6 * build.channels + 69
@@ -179,6 +183,7 @@ class CoreModel:
         self.log = EventLog(build, self.window_index)
         self.events = []
         self.windows = []
+        self.verdicts = []
         self.tokens = []
         self.frame_cycles = []
         self.frame_valid = []
@@ -797,17 +802,18 @@ class CoreModel:
         if self.measuring:
             self._keep_history(done)
 
-        rows = np.flatnonzero(done["parity"].any(axis=1))
-        for row in rows:
-            lanes = np.flatnonzero(done["parity"][row])
-            mask = 0
-            for lane in lanes:
-                mask |= 1 << int(done["channels"][row, lane])
-            self.parity_events.append((first + int(row) + PARITY_LATENCY, mask))
-            self._irq(first + int(row) + PARITY_LATENCY, IRQ_PARITY)
-
         if first >= self.segment_start:
             self._collect(done)
+
+    def _parity_seen(self, first, parity, channels):
+        # a decision point at d retires on the events up to d - 1, which come from frames that
+        # the stream still holds, so the events are taken when the frames are presented
+        for row in np.flatnonzero(parity.any(axis=1)):
+            mask = 0
+            for lane in np.flatnonzero(parity[row]):
+                mask |= 1 << int(channels[row, lane])
+            self.parity_events.append((first + int(row) + PARITY_LATENCY, mask))
+            self._irq(first + int(row) + PARITY_LATENCY, IRQ_PARITY)
 
     def _keep_history(self, done):
         lanes = self.build.lanes
@@ -1088,6 +1094,7 @@ class CoreModel:
         verdict = window_verdict(build, window["cfg"], window["snapshot"], window["included"],
                                  period.window_log2, events, lanemap=window["lanemap"])
         window["verdict"] = verdict
+        self.verdicts.append((cycle, verdict.valid))
         self._irq(cycle, IRQ_WINDOW)
         if verdict.dead:
             self._exclude(cycle, verdict.dead, LOG_EXCLUDE_DEAD)

@@ -70,9 +70,9 @@ SPARE_COMMIT = 1 << 2
 LOG_OVERFLOW = 1 << 8
 LOG_DEPTH = 32
 WARM_UP_TONE = 211e6
-LOG_WINDOW_TOKEN = 0x09
 COUNT_WINDOW, COUNT_INVALID, COUNT_TOKEN, COUNT_OVERRUN, COUNT_PARITY = 0, 1, 5, 6, 7
 IRQ_PARITY = 8
+VERDICT_MARGIN = 4
 
 PULSES = (ShadowWrite, FaultClear, ExcludeClear, LogPop, LogOverflowClear, OverrangeClear, TableWrite,
           TableRead, TableVerify, TableClear, Capture, HistRead, HistWrite)
@@ -473,17 +473,12 @@ def readback(translator, core, final, build):
     for cycle, mask in core.irq_events().items():
         if cycle >= first:
             irq |= mask
-    windows = [record for record in core.windows if record.period.decision >= first]
-    invalid = sum(not record.verdict.valid for record in windows)
     tokens = sum(cycle >= first for cycle, _, _ in core.tokens)
     parity = sum(cycle >= first and (mask >> IRQ_PARITY) & 1 for cycle, mask in core.irq_events().items())
     translator.read(IRQ_RAW, irq)
     translator.read(IRQ_STATUS, 0)
-    translator.read(COUNT_FIRST + 4 * COUNT_WINDOW, len(windows))
-    # a software token can make a window invalid after its verdict is ready, and whether the
-    # counter then counts it is left open, so the count is not compared after such a window
-    late = any(not record.verdict.valid and record.verdict.reason == LOG_WINDOW_TOKEN for record in windows)
-    translator.read(COUNT_FIRST + 4 * COUNT_INVALID, invalid, mask=0 if late else FULL)
+    translator.read(COUNT_FIRST + 4 * COUNT_WINDOW, lambda cycle: verdict_count(final["core"], cycle, False))
+    translator.read(COUNT_FIRST + 4 * COUNT_INVALID, lambda cycle: verdict_count(final["core"], cycle, True))
     translator.read(COUNT_FIRST + 4 * COUNT_TOKEN, tokens)
     expected = core.expected()
     lost = expected.overrun & (np.asarray(core.frame_cycles) + LATENCY >= first)
@@ -521,6 +516,19 @@ def readback(translator, core, final, build):
         translator.write(LOG_POP, 1, LogPop())
     translator.read(LOG_HEAD, log_head)
     translator.read(LOG_STATUS, log_status)
+
+
+def verdict_count(core, cycle, invalid_only):
+    """Windows whose verdict was presented since the last reset, as a read in this cycle sees
+    them. A later software token that turns a verdict invalid does not change the count."""
+    first = core.resets[-1][1] if core.resets else 0
+    presented = [(when, valid) for when, valid in core.verdicts
+                 if first <= when and not (invalid_only and valid)]
+    # the register stage behind the verdict is not pinned, so a verdict this close to the
+    # read leaves the count open
+    if any(abs(when - cycle) <= VERDICT_MARGIN for when, _ in presented):
+        return 0, 0
+    return sum(when < cycle for when, _ in presented), FULL
 
 
 def refusing_core(build):
