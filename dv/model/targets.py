@@ -35,7 +35,8 @@ def sweep(build, plant, generation):
         tone = Multitone(frequency * 1e6, dbfs_amplitude(-1.0), 0.3)
         frames = RECORD_FRAMES + 2
         codes, overrange = plant.convert(tone, 0, frames * build.lanes)
-        stream = Stream(build, TablePool(build))
+        # nothing is excluded in the sweep
+        stream = Stream(build, TablePool(build), lambda cycles: np.zeros(len(cycles), np.int64))
         done = stream.present(0, codes.reshape(frames, -1), np.ones(frames, bool),
                               overrange.reshape(frames, -1), generation)
         report = measure(done["z"][1:RECORD_FRAMES + 1].ravel(), build.channels, tone=frequency * 1e6)

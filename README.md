@@ -273,10 +273,15 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
 - The arithmetic fault is raised by legal data in one case only: the dead and
   stuck tests exclude the last two included channels at one edge
   (`fault_arith`); `doc/estimators.rst` states it.
-- CI takes about 38 minutes on a clean clone with 8 cores (`.ci/run`: lint
-  12 of 12, model tests 336 passed with 2 listed expected failures and 4
+- CI takes 53 minutes 47 seconds on a clean clone with 8 cores (`.ci/run`:
+  lint 12 of 12, model tests 388 passed with 2 listed expected failures and 4
   register-scenario builds skipped on purpose because those scenarios are
-  long and run on the (4, 10) build only, 244 testbench runs passed and 0
-  failed, elab 6 of 6, mutants 30 of 30), against the ten minutes it aims
-  at. Most of it is Verilator builds and the vector generation of the
-  (16, 14) histogram bench.
+  long and run on the (4, 10) build only, 456 testbench runs passed and 0
+  failed, elab 6 of 6, formal 6 of 6, mutants 30 of 30), against the half
+  hour it aims at once every unit runs at the top level. The test step takes
+  43 minutes of it, most of that the top-level twins under both simulators;
+  the mutants follow it with 11 minutes. Coverage would add a second set of
+  builds and runs (see above).
+- `tb_core_top` repeats parts of `tb_core` and `tb_top` (the parity flag
+  check, the signal declarations and the reading of `apb.txt`), which belong
+  in the testbench packages.
