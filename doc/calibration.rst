@@ -339,8 +339,9 @@ verify pass.
 Runs are armed at decision points. A run is armed when adaptation runs, table
 updates are enabled in ``KIND_EN``, the histogram RAMs are free and an
 included channel can be chosen. The channel is the lowest-numbered channel
-with a queued refresh, or else the next included channel after the channel of
-the previous run, in round-robin order. The RAMs are free from reset, after a
+with a queued refresh that is not already being served (see below), or else
+the next included channel after the channel of the previous run, in
+round-robin order. The RAMs are free from reset, after a
 run that ended invalid or was abandoned, and from the eligibility decision
 point of the previous valid run on.
 
@@ -406,7 +407,11 @@ and when a waiting table is dropped, and a set written by two writers is
 never verified.
 
 A channel's refresh is queued when its table is retired, and the queue entry
-is cleared when a table for that channel is confirmed.
+is cleared when a table for that channel is confirmed. A queued channel is not
+chosen again while a run of that channel is under way, its table waits for
+its commit or its table swap is under check. It is chosen again when that run
+is abandoned or invalid, the table is dropped or fails its verify pass, or the
+swap is rolled back.
 
 Ownership and software
 ----------------------

@@ -146,6 +146,14 @@ grant. The health unit reads at most six sums of every slot and the
 coefficient unit two, so in a solve slot the solver waits at most 8 · M cycles
 for the port because of the other hardware readers.
 
+The software reader is granted within ``SNAP_GRANT_MAX`` = 4093 cycles: a
+software request that has been held for 4093 cycles without a grant is granted
+in the next cycle, ahead of the hardware readers. With the register file's
+three cycles this bounds a ``SNAP_LO`` read at 4096 wait states. The hardware
+readers read only from solve slot cycle 128 until their work ends, at cycle
+3583 at the latest, so a software request waits at most 3456 cycles while they
+keep to that schedule, and the promotion never delays them.
+
 Decision points
 ---------------
 
@@ -214,7 +222,19 @@ change that waits with the commit travels with it. A shadow commit therefore
 issues its token at most 6M + 69 cycles later than the other requests. It
 counts no bound hit. The limits of the solver's proposal take the
 included channels as they are in cycle 3584, and the bound of an offset is
-also at most 2^(N+4) − 1, the largest value that a bank entry holds. A spare
+also at most 2^(N+4) − 1, the largest value that a bank entry holds.
+
+The shadow commit and the solver's proposal share one set of limiters, and
+the shadow commit has them first. The solver's limits do not start in cycle
+3584 while a shadow commit request waits, and a shadow commit whose limits
+start stops the solver's limits of the same solve slot, running or ended. A
+decision point *d* therefore has no proposal when a shadow commit request
+waited (seen, neither carried nor cancelled) in any of the solve slot cycles
+3584 to *d* − 1: rows 8 and 9 see no proposal and no kind counts a bound
+hit, while the held state is updated as usual. The register file requests a
+commit only while adaptation does not run, so this changes a decision only
+when adaptation starts to run again before it, which cancels the request. A
+spare
 commit swaps the spare set with the set of ``spare_chan``. The check that
 follows uses the baseline rule of :doc:`calibration`. While a spare commit
 request waits, the coefficient unit holds the spare lock.
@@ -326,10 +346,10 @@ the refresh queue. Its cycle rules are these:
   excluded. The start is presented in cycle *d*, with the channel and the
   ``RUN_LOG2``, ``EXC_MIN``, ``ENS_MIN`` and ``SMOOTH_SHIFT`` in effect in
   cycle *d*, which the run and its table program keep (``table_job_t``).
-* The channel is the lowest-numbered channel that is queued for a refresh
-  and not excluded, or else the first channel after the channel of the
-  previous run, in round-robin order, that is not excluded. Before the first
-  run the previous channel is M − 1.
+* The channel is the lowest-numbered channel that is queued for a refresh,
+  not served (see below) and not excluded, or else the first channel after
+  the channel of the previous run, in round-robin order, that is not
+  excluded. Before the first run the previous channel is M − 1.
 * The RAMs are free from reset, from the cycle after the ``done`` pulse of a
   run that was abandoned, from the cycle after a run was judged invalid, from
   cycle *d* − 1 of the eligibility decision point *d* of a valid run, and
@@ -365,8 +385,19 @@ the refresh queue. Its cycle rules are these:
   ``spare_clear_o`` pulses in cycle *t* when the program has started. A
   dropped table frees the spare and the RAMs.
 * The queue bit of a channel is set by ``event_o.retire`` and cleared when a
-  table swap of that channel is confirmed (``event_o.confirm`` with the swap
-  under check). Reset clears the queue.
+  table swap of that channel is confirmed (``swap_confirm_i``, by row 5 or at
+  the token of a software spare commit). Reset clears the queue.
+* A queued channel is served, and left out of the queued choice at decision
+  point *d*, when in cycle *d* − 1 the RAMs hold a run or a table of that
+  channel, or a check of a table swap of that channel is pending. The RAMs
+  hold the run from the cycle of the decision point that armed it until the
+  cycle of its abandon (``done`` with ``abandoned``), of an invalid
+  verdict, of a drop or of a verify fault, and the table waits from the
+  eligibility decision point until the cycle of its swap or drop. A channel
+  whose run or table ends in one of these ways, or whose swap is rolled back
+  or is replaced by a software commit at the core's ports, is chosen again
+  from the next cycle on while it stays queued. The round-robin choice
+  ignores the queue.
 
 The table program yields to the window program: it runs in chunks of at most
 ``CHUNK`` = 512 cycles and starts no chunk that could still run at solve slot

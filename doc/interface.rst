@@ -217,7 +217,8 @@ cycle.
      - histogram RAM read
    * - ``SNAP_LO`` read
      - 3 to 4096
-     - snapshot read port, where the APB has the lowest priority
+     - snapshot read port, where the APB has the lowest priority until it
+       has waited 4093 cycles
 
 ``prdata_o`` is zero in every cycle that does not complete a read, and
 ``pslverr_o`` is low in every cycle that does not complete an access.
@@ -351,7 +352,10 @@ or the 29 cycles after it. One token carries every software change that is
 waiting when it issues, and it carries the ``CTRL`` bypass bits as they are
 in that cycle. The token issues at most 90 cycles after the write that
 requested it, or 6M + 159 cycles for a shadow commit, whose limits run
-first (see :doc:`core`), and ``IRQ_RAW.APPLIED`` is set when it issues.
+first (see :doc:`core`), and ``IRQ_RAW.APPLIED`` is set when it issues. A
+shadow commit takes the limiters from the solver, so the decision point of a
+solve slot in which a ``CMD.COMMIT`` request waited at or after cycle 3584
+commits no proposal, even when adaptation runs again by then.
 
 A commit request (``CMD.COMMIT`` or ``SPARE_CMD.COMMIT``) that still waits
 for its token is cancelled when adaptation starts to run or freeze is
