@@ -270,7 +270,7 @@ class CoefUnit:
 
     def decide(self, cfg, running, frozen, window_valid, proposal, metric, retire=(),
                exclusion_changed=False, excluded=None, table_chan=None,
-               token_since_window_end=False):
+               token_since_window_end=False, limits_taken=False):
         """Decision of one decision point, from the inputs of cycle d - 1.
 
         cfg: configuration in effect. running, frozen: adaptation runs, freeze.
@@ -281,7 +281,9 @@ class CoefUnit:
         previous call to ``decide`` or ``software_token``. excluded: bool per
         channel. table_chan: channel of a table that is eligible and verified,
         else None. token_since_window_end: a token issued after the window's
-        last accumulation frame and before cycle d.
+        last accumulation frame and before cycle d. limits_taken: a shadow commit request
+        waited in solve slot cycles 3584 to d - 1 and took the limiters, so rows 8 and 9 see no
+        proposal and no kind counts a bound hit.
 
         Returns an Outcome: ``event`` (coef_event_t fields), ``generation`` of
         the token when one issues, ``limits`` per evaluated kind, and the
@@ -350,7 +352,7 @@ class CoefUnit:
             return self.finish(outcome, token=False)
 
         updates = {}
-        if proposal is not None:
+        if proposal is not None and not limits_taken:
             for kind in range(NUM_KINDS):
                 if not (cfg["kind_en"] >> kind) & 1 or self.held[kind]:
                     continue

@@ -234,6 +234,9 @@ class CoreModel:
         self.requests = Requests()
         self.request_cycle = None
         self.commit_start = None
+        self.commit_seen = None
+        self.commit_waits = []
+        self.check_span = None
         self.running = False
         self.last_token = None
         self.token_moved_spare = False
@@ -416,6 +419,7 @@ class CoreModel:
         if command.commit:
             if not requests.commit:
                 self.commit_start = cycle
+                self.commit_seen = cycle
             requests.commit = True
         if command.spare_commit:
             requests.spare_commit = True
@@ -958,6 +962,7 @@ class CoreModel:
 
         self._software_token(cycle, before)
         if self.requests.commits() and (frozen or started):
+            self._commit_ended(cycle)
             self.requests = Requests()
             self.request_cycle = None
 
@@ -1129,6 +1134,33 @@ class CoreModel:
                 generation = token
         return generation.bypass_lut or generation.bypass_ogain or generation.bypass_skew
 
+    def _commit_ended(self, cycle):
+        # a shadow commit request waits from the cycle it is seen until the cycle before its
+        # token or cancellation
+        if self.requests.commit:
+            self.commit_waits.append((self.commit_seen, cycle - 1))
+            self.commit_seen = None
+
+    def _limiters_taken(self, cycle, period):
+        # a shadow commit that waited in solve slot cycles 3584 to d - 1 has the limiters, so
+        # the decision point has no proposal
+        first = period.slot(LIMITS_START)
+        waits = list(self.commit_waits)
+        if self.requests.commit:
+            waits.append((self.commit_seen, cycle - 1))
+        self.commit_waits = [wait for wait in self.commit_waits if wait[1] >= first]
+        return any(begin <= cycle - 1 and end >= first for begin, end in waits)
+
+    def _follow_check(self, cycle, before):
+        # a table swap under check keeps its channel served for the refresh queue
+        after = self.coef.check
+        if after is before:
+            return
+        self.tloop.release(self.check_span, cycle)
+        self.check_span = None
+        if after is not None and after.table:
+            self.check_span = self.tloop.serve(after.chan, cycle)
+
     def _decision(self, cycle, window, before):
         build = self.build
         if self.requests.commit:
@@ -1155,18 +1187,22 @@ class CoreModel:
         stale = any(period.window_last < token < cycle for token in self.token_cycles)
         table_check = self.coef.check is not None and self.coef.check.table
         self.table_check_before = table_check
+        check_before = self.coef.check
+        queue_before = self.tloop.queue
         outcome = self.coef.decide(window["cfg"], before["running"], before["frozen"], verdict.valid,
                                    proposal, window["metric"], retire=sorted(retire),
                                    exclusion_changed=self._exclusion_seen(cycle),
                                    excluded=self.excluded(self.mask_at(period.slot(LIMITS_START))),
                                    table_chan=self.tloop.table_ready(cycle - 1),
-                                   token_since_window_end=stale)
+                                   token_since_window_end=stale,
+                                   limits_taken=self._limiters_taken(cycle, period))
         event = outcome.event
         if table_check and event.confirm:
             self.lock_changes.append(cycle)
         self._coef_outcome(cycle, outcome)
+        self._follow_check(cycle, check_before)
         job = self.tloop.arm(cycle, self.cfg, before["running"], before["frozen"],
-                             self.excluded(self.mask_at(cycle - 1)))
+                             self.excluded(self.mask_at(cycle - 1)), queue=queue_before)
         if job is not None:
             self.hist_start = (cycle, job.start())
         self._event(cycle - 1, "verdict", f"{int(verdict.valid)} {verdict.reason:02x} {verdict.chan:x}")
@@ -1219,7 +1255,7 @@ class CoreModel:
         if event.confirm:
             self._irq(cycle, IRQ_CONFIRM)
         if outcome.table_committed is not None and event.action == coef_unit.ACTION_TABLE:
-            self.tloop.swapped(outcome.table_committed)
+            self.tloop.swapped(outcome.table_committed, cycle)
         if outcome.table_confirmed is not None:
             self.tloop.confirmed(outcome.table_confirmed)
         retired = [chan for chan, flag in enumerate(event.retire or []) if flag]
@@ -1290,6 +1326,9 @@ class CoreModel:
             self.coef.check.cancel = True
         self.table_check_before = (waiting.spare_commit
                                    or (self.coef.check is not None and self.coef.check.table))
+        check_before = self.coef.check
+        if waiting.commit:
+            self._commit_ended(cycle)
         outcome = self.coef.software_token(self.cfg, bypass, excluded=self.excluded(self.mask_at(cycle - 1)),
                                            map_apply=waiting.map_apply, lanemap=waiting.lanemap,
                                            commit=waiting.commit, spare_commit=waiting.spare_commit,
@@ -1302,6 +1341,7 @@ class CoreModel:
             self._irq(cycle, IRQ_CONFIRM)
         if outcome.table_confirmed is not None:
             self.tloop.confirmed(outcome.table_confirmed)
+        self._follow_check(cycle, check_before)
         self.wakes.add(cycle + 1)
         if waiting.any():
             self.requests = Requests()

@@ -42,6 +42,7 @@ class Job:
     d1_seen: bool = False
     credit: int = 0
     ready_from: int = None
+    span: list = None
 
     def start(self):
         return Start(chan=self.chan, run_log2=self.run_log2, capture=False)
@@ -58,6 +59,8 @@ class TableLoop:
     def reset(self):
         self.previous_chan = self.build.channels - 1
         self.queue = 0
+        # spans (first, last) in which each channel is served, last None while it lasts
+        self.service = {}
         self.rams_free = True
         self.rams_free_from = 0
         self.job = None
@@ -73,10 +76,29 @@ class TableLoop:
         self.rams_free = True
         self.rams_free_from = cycle
 
-    def choose(self, excluded):
+    def serve(self, chan, cycle):
+        span = [cycle, None]
+        self.service.setdefault(chan, []).append(span)
+        return span
+
+    @staticmethod
+    def release(span, cycle):
+        if span is not None and span[1] is None:
+            span[1] = cycle
+
+    def served(self, chan, cycle):
+        """The RAMs hold a run or a table of the channel in this cycle, or a check of its table
+        swap is pending. The cycle that ends it still counts."""
+        spans = self.service.get(chan, [])
+        spans[:] = [span for span in spans if span[1] is None or span[1] >= cycle - 1]
+        return any(first <= cycle and (last is None or last >= cycle) for first, last in spans)
+
+    def choose(self, excluded, queue=None, cycle=None):
         channels = self.build.channels
+        queue = self.queue if queue is None else queue
         for chan in range(channels):
-            if (self.queue >> chan) & 1 and not excluded[chan]:
+            if (queue >> chan) & 1 and not excluded[chan] and not (
+                    cycle is not None and self.served(chan, cycle)):
                 return chan
         for step in range(1, channels + 1):
             chan = (self.previous_chan + step) % channels
@@ -84,19 +106,21 @@ class TableLoop:
                 return chan
         return None
 
-    def arm(self, decision, cfg, running, frozen, excluded):
-        """Run armed at decision point d from cycle d - 1. cfg is the configuration in effect."""
+    def arm(self, decision, cfg, running, frozen, excluded, queue=None):
+        """Run armed at decision point d from cycle d - 1. cfg is the configuration in effect,
+        queue the refresh queue of cycle d - 1 (the present queue when None)."""
         if not running or frozen or not (cfg["kind_en"] >> KIND_TABLE_BIT) & 1:
             return None
         if not self.free_at(decision - 1) or self.job is not None:
             return None
-        chan = self.choose(excluded)
+        chan = self.choose(excluded, queue, decision - 1)
         if chan is None:
             return None
         self.job = Job(chan=chan, run_log2=cfg["run_log2"], exc_min=cfg["exc_min"],
                        ens_min=cfg["ens_min"], smooth_shift=cfg["smooth_shift"], armed=decision)
         self.previous_chan = chan
         self.rams_free = False
+        self.job.span = self.serve(chan, decision)
         return self.job
 
     def judged(self, cycle, valid):
@@ -109,12 +133,14 @@ class TableLoop:
         else:
             self.job = None
             self.free_rams(cycle + 1)
+            self.release(job.span, cycle)
 
     def abandoned(self, done_cycle):
         job = self.job
         if job is not None and job.state == RUN:
             self.job = None
             self.free_rams(done_cycle + 1)
+            self.release(job.span, done_cycle)
 
     def spare_free(self, cycle, spare_free):
         """Sets d0 when the run waits for the spare and it is free in this cycle. Returns the
@@ -149,6 +175,7 @@ class TableLoop:
             self.waiting = job
         else:
             self.verify_faults.append((cycle, job.chan))
+            self.release(job.span, cycle)
 
     def table_ready(self, cycle):
         waiting = self.waiting
@@ -156,8 +183,10 @@ class TableLoop:
             return None
         return waiting.chan
 
-    def swapped(self, chan):
+    def swapped(self, chan, cycle):
+        # the caller serves the channel again while its swap is under check
         if self.waiting is not None and self.waiting.chan == chan:
+            self.release(self.waiting.span, cycle)
             self.waiting = None
 
     def drop_check(self, cycle, excluded, frozen, owner_change, running=True, decision=False):
@@ -188,6 +217,7 @@ class TableLoop:
             else:
                 self.waiting = None
             self.drops.append((cycle, job.chan))
+            self.release(job.span, cycle)
         return dropped, clear
 
     def settle(self, cycle):
@@ -200,6 +230,7 @@ class TableLoop:
             return False
         self.waiting = None
         self.drops.append((cycle, job.chan))
+        self.release(job.span, cycle)
         return True
 
     def retired(self, channels):
