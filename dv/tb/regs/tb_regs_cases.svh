@@ -874,6 +874,33 @@
           $sformatf("write during the pass took %0d wait states", result.waits));
   endtask
 
+  // a write presented in the first cycle of a verify pass waits for the whole pass
+  task automatic case_spare_hold();
+    result_t result;
+    longint first;
+    scene = "SPARE_WDATA held through a whole verify pass";
+    reset_dut();
+    spare_busy = 1'b1;
+    step(2);
+    clear_requests();
+    first = cycle;
+    fork
+      owned_access(OWN_SPARE_WRITE, 1'b0, result);
+      begin
+        at_cycle(first + NUM_PAIRS + 3);
+        spare_busy = 1'b0;
+      end
+    join
+    check(result.taken == first && req_first[REQ_TABLE] == first,
+          $sformatf("write set up in cycle %0d, request from cycle %0d", result.taken,
+                    req_first[REQ_TABLE]));
+    check(result.waits >= NUM_PAIRS + 2 && result.waits <= NUM_PAIRS + 8,
+          $sformatf("write held by the pass took %0d wait states", result.waits));
+    // presented from the setup cycle through the pass and in the cycle the port takes it
+    check(req_count[REQ_TABLE] == NUM_PAIRS + 4,
+          $sformatf("table request presented for %0d cycles", req_count[REQ_TABLE]));
+  endtask
+
   // MAP_APPLY with a token in flight and a decision point while it waits
   task automatic case_map_apply();
     data_t swapped;
@@ -1098,7 +1125,7 @@
     string names[$];
     names = '{"w1c", "fault_clear", "log", "counters", "commit_check", "commit_end", "commit_rules", "ownership",
               "ownership_fault", "spare_lock_rise", "ctrl_fault", "spare_lock", "spare_unlock", "spare_verify",
-              "map_apply", "coef_read", "snap", "hist"};
+              "spare_hold", "map_apply", "coef_read", "snap", "hist"};
     foreach (names[index]) begin
       if (only != "" && only != names[index]) begin
         continue;
@@ -1120,6 +1147,7 @@
         "spare_lock": case_spare_lock();
         "spare_unlock": case_spare_unlock();
         "spare_verify": case_spare_verify();
+        "spare_hold": case_spare_hold();
         "map_apply": case_map_apply();
         "coef_read": case_coef_read();
         "snap": case_snap();
