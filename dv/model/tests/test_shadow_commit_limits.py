@@ -35,7 +35,7 @@ def limits_case(request):
 def test_waiting_shadow_commit_takes_the_proposal(limits_case):
     _, case = limits_case
     rows = [record.outcome.event.row for record in case.core.windows]
-    # cancelled in cycle 3625, cancelled in cycle 4094, and the same stop without a commit
+    # cancelled in cycle 3625, cancelled in cycle 4093, and the same stop without a commit
     assert rows[4:7] == [10, 10, 9]
     assert case.core.windows[6].outcome.event.action == ACTION_COMMIT
     assert all(record.proposal is not None for record in case.core.windows[4:7])
