@@ -134,6 +134,13 @@ Unit tests
        lane map applies, bank reads, snapshot copies and histogram captures.
        PRDATA, PSLVERR, ``irq_o`` and every core-side request are checked.
        Builds (16, 12), (8, 12) and (4, 10).
+   * - ``regs_spare_hold``
+     - exists
+     - the ``spare_hold`` group of ``regs_race`` alone: a ``SPARE_WDATA``
+       write set up in the first cycle of a verify pass is held for the
+       2^(N−1) + 3 cycles of the pass, the longest stall of the table port,
+       with its wait states and the request held until the port takes it.
+       Builds (16, 12) and (4, 10)
 
 Datapath tests
 ~~~~~~~~~~~~~~
@@ -342,6 +349,44 @@ runs the same scenario file on ``tb_core.sv``. The window is 2^12 frames
        whatever its timing, with LOG_FAULT_VERIFY naming the run's
        channel, freeze, the program aborted and the fault clear that ends
        freeze
+   * - ``refresh_queue``
+     - exists
+     - a parity error retires a software table of channel 2, whose refresh
+       is armed from the queue: a run abandoned by a gap and a table dropped
+       by an ownership change, each followed by a new run of channel 2, and
+       the run armed at the eligibility decision point of its table going to
+       channel 3 in round-robin order, then the swap confirmed and the queue
+       entry cleared, build (4, 10)
+   * - ``shadow_commit_limits``
+     - exists
+     - ``CMD.COMMIT`` after adaptation stops in solve slot cycle 3590, while
+       the solver's limits run: cancelled when adaptation runs again in
+       cycle 3625 or 4093, which leaves that decision point without a
+       proposal, the same stop without a commit, which commits the
+       proposal, and with adaptation left off, commits in cycles 3591, 3675
+       to 3677, 3747 to 3749 (around 3584 + 6M + 68 for M = 4 and 16), 4093,
+       4094 and 4095, each token at the bound of a shadow commit. The core
+       test runs on (4, 10) and (16, 12)
+   * - ``run_verdicts``
+     - exists
+     - runs of the table loop judged invalid for too few distinct codes (a
+       −30 dBFS tone) and for too many rail counts (a tone 3 dB above full
+       scale), with ``LOG_RUN_FEW_CODES`` and ``LOG_RUN_RAIL`` and their
+       channels, the RAMs free at the next decision point, and a valid run
+       after them
+   * - ``owner_write_core``
+     - exists
+     - ``ADAPT_EN`` cleared in the cycle of one write of a solver table
+       program, which aborts the program with the write in flight and
+       drops its table, on ``tb_core`` alone because the write is internal
+   * - ``case3_alias_w12``
+     - exists
+     - ``core_case3_alias`` at W = 12 on ``tb_core``: 16 windows on the
+       multitone of target 1, then a −1 dBFS tone at 800.012256 MHz for 16
+       periods of 8221 frames with a record at the end of each, every
+       interleaving spur below −70 dBFS. The worst spur measured by
+       ``make test`` is −80.3 dBFS, in the record of period 5, which leaves
+       a margin of 10.3 dB
    * - ``top_table_rollback``
      - exists
      - rollback of a table swap while a finished run and an APB preload both
