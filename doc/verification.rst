@@ -1069,7 +1069,9 @@ Thirty one-line faults are planted in the RTL to check that the tests find
 real faults. A script (``dv/mutants/draw.py``) draws the lines with ``shuf``
 from a fixed random source and takes each line's fault from a fixed list of
 operators. Half of the faults are in control logic and half in data logic,
-shared across the units as below.
+shared across the units as below. The table now holds 29 rows, because the
+line of one solver data fault (a microcode shift base that no program
+selected) was removed with its dead decoder arm.
 
 .. list-table::
    :header-rows: 1
@@ -1117,8 +1119,8 @@ shared across the units as below.
      - ``hist_unit``
    * - solver
      - 1
+     - 2
      - 3
-     - 4
      - ``solver_exact``
    * - coef
      - 2
@@ -1137,8 +1139,8 @@ shared across the units as below.
      - ``top_regs``
    * - total
      - 15
-     - 15
-     - 30
+     - 14
+     - 29
      -
 
 The rows are kept in ``dv/mutants/mutants.tsv`` with the old text, the new

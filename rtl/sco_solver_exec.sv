@@ -306,7 +306,6 @@ module sco_solver_exec
   always_comb begin
     shift = shift_t'(uop_q.kimm);
     case (uop_q.kbase)
-      KBASE_LG:       shift = shift + shift_t'(lg_i);
       KBASE_NEG_LG:   shift = shift - shift_t'(lg_i);
       KBASE_NEG_N:    shift = shift - shift_t'(CODE_WIDTH);
       KBASE_NEG_2N:   shift = shift - shift_t'(2 * CODE_WIDTH);

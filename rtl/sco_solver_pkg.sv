@@ -117,7 +117,6 @@ package sco_solver_pkg;
   // added to the immediate shift amount
   typedef enum logic [3:0] {
     KBASE_ZERO       = 4'd0,
-    KBASE_LG         = 4'd1,
     KBASE_NEG_LG     = 4'd2,
     KBASE_NEG_N      = 4'd3,
     KBASE_NEG_2N     = 4'd4,

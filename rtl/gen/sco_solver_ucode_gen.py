@@ -864,8 +864,9 @@ HWSRC = ["COUNT_I", "COUNT_P1", "COUNT_P2", "COUNT_P3", "EXCLUDED", "HALF_K", "P
          "PLAUS_GN", "PLAUS_SK", "NOISE_CAP", "GAIN", "X_EVEN", "X_ODD", "EXC_MIN", "ENS_MIN"]
 PRED = ["ALL", "I", "P1", "P2", "P3", "LANE", "NOT_FIRST", "NOT_LAST"]
 GUARD = ["NONE", "OFFSET", "GAIN", "SKEW", "CF", "NOT_CF", "CF_SKEW"]
-KBASE = ["ZERO", "LG", "NEG_LG", "NEG_N", "NEG_2N", "NEG_LOGM", "B", "NEG_B", "NEG_SMOOTH",
-         "NEG_WEIGHT"]
+# code 1 is unused
+KBASE = {"ZERO": 0, "NEG_LG": 2, "NEG_N": 3, "NEG_2N": 4, "NEG_LOGM": 5, "B": 6, "NEG_B": 7,
+         "NEG_SMOOTH": 8, "NEG_WEIGHT": 9}
 COND = ["GT", "LE", "ANDNZ"]
 SNAP = ["FULL", "HALF"]
 STAT = ["SUM", "SQUARE", "DIFF", "LAG1", "LAG2", "DIFF2", "OVERRANGE", "FLAGS"]
@@ -909,7 +910,7 @@ def pack(word):
     put(int(word["loop_end"]), 1)
     put(int(word["double"]), 1)
     put(word["kimm"] & 0xFF, 8)
-    put(KBASE.index(word["kbase"]), 4)
+    put(KBASE[word["kbase"]], 4)
     put(COND.index(word["cond"]), 2)
     put(int(word["absolute"]), 1)
     put(kinds, 3)
