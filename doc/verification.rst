@@ -833,7 +833,7 @@ that a proof asserts, the invariants that close its induction included, is
 also a concurrent assertion in simulation, in the unit or in a checker of
 ``dv/tb/props`` that is bound into it. The rules that a proof assumes of the
 units around it are assertions in the top-level simulation. ``make formal``
-runs the six jobs side by side as part of continuous integration, and
+runs the seven jobs side by side as part of continuous integration, and
 ``formal/README.rst`` lists every property with its assertion in simulation.
 
 .. list-table::
@@ -888,6 +888,13 @@ runs the six jobs side by side as part of continuous integration, and
      - ``sco_regs`` with every input free and the answers of the core
        bounded as in :doc:`interface` and :doc:`datapath`, base case 8
        cycles, induction depth 8
+   * - ``formal/snap_grant``
+     - passes
+     - the software reader of the snapshot port is granted within 4093
+       cycles of its request, the bound of :doc:`core`, whatever the hardware
+       readers request, and every grant follows the priority order
+     - ``sco_stats_port`` with every request free, base case 6 cycles,
+       induction depth 6
 
 Cover points
 ------------

@@ -501,6 +501,11 @@ module sco_core
   `SCO_ASSERT_KNOWN(running_known_a, running)
   `SCO_ASSERT(one_hist_start_a, !(tloop_start.valid && hist_capture_i.valid))
   `SCO_ASSERT(hist_start_idle_a, tloop_start.valid |-> !hist_busy)
+  `SCO_ASSERT(hardware_reads_a,
+              snap_req[READER_HEALTH].valid || snap_req[READER_COEF].valid
+              || snap_req[READER_SOLVER].valid
+              |-> period.phase == PHASE_SOLVE && period.count >= COUNT_FRAME_W'(SNAP_READY_CYCLE)
+              && period.count < COUNT_FRAME_W'(LIMITS_START))
   `SCO_COVER(decision_token_c, token_o && period.decision)
   `SCO_COVER(software_token_c, token_o && sw_taken_o)
   `SCO_COVER(frozen_c, frozen)

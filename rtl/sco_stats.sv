@@ -68,8 +68,6 @@ module sco_stats
   logic [2:0] full_flags_q[NUM_CHANNELS];
 
   // read port
-  logic ready_q;
-  logic [NUM_READERS-1:0] request;
   logic [NUM_READERS-1:0] grant;
   // verilator lint_off UNUSEDSIGNAL
   stats_req_t selected;
@@ -246,19 +244,14 @@ module sco_stats
     end
   end
 
-  // read port, fixed priority
-  always_comb begin
-    for (int unsigned reader = 0; reader < NUM_READERS; reader++) begin
-      request[reader] = snap_req_i[reader].valid;
-    end
-    grant = ready_q ? request & ~(request - 1'b1) : '0;
-    selected = '0;
-    for (int unsigned reader = 0; reader < NUM_READERS; reader++) begin
-      if (grant[reader]) begin
-        selected = snap_req_i[reader];
-      end
-    end
-  end
+  // read port
+  sco_stats_port u_port (
+      .clk_i,
+      .rst_ni,
+      .req_i     (snap_req_i),
+      .gnt_o     (grant),
+      .selected_o(selected)
+  );
 
   // The word is taken in the grant cycle, so every reader sees the snapshot
   // as it is in that cycle.
@@ -276,11 +269,9 @@ module sco_stats
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
       read_q <= '0;
       response_q <= '0;
     end else begin
-      ready_q <= 1'b1;
       read_q.valid <= grant != '0;
       if (grant != '0) begin
         read_q.data <= word;
@@ -364,7 +355,6 @@ module sco_stats
   `SCO_ASSERT(flags_after_terms, flags_done |-> full_terms_q)
   `SCO_ASSERT(phase_known, !$isunknown(period_i.phase))
   `SCO_ASSERT_KNOWN(response_valid_known, snap_rsp_o.valid)
-  `SCO_COVER(read_contention, $countones(request) > 1)
   `SCO_COVER(half_snapshot, half_copy)
   `SCO_COVER(full_snapshot, flags_done)
 

@@ -12,6 +12,10 @@ package sco_stats_pkg;
   localparam int unsigned SUM_OVERRANGE = 6;
   localparam int unsigned NUM_TAPERED = 6;
   localparam int unsigned NUM_SUMS = 7;
+
+  // software reader of the snapshot port, cycles held without a grant before it is promoted
+  localparam int unsigned SNAP_GRANT_MAX = 4093;
+  localparam int unsigned SNAP_WAIT_W = $clog2(SNAP_GRANT_MAX + 1);
   localparam int unsigned SUM_INDEX_W = 3;
 
   // build

@@ -18,6 +18,7 @@ rtl/sco_stats_lanes.sv
 rtl/sco_stats_slot.sv
 rtl/sco_stats_variation.sv
 rtl/sco_stats_flags.sv
+rtl/sco_stats_port.sv
 rtl/sco_stats.sv
 rtl/sco_solver_pkg.sv
 rtl/sco_solver_ucode_pkg.sv

@@ -5,6 +5,7 @@ dv/tb/props/sco_coef_props.sv
 dv/tb/props/sco_datapath_props.sv
 dv/tb/props/sco_hist_ram_props.sv
 dv/tb/props/sco_regs_props.sv
+dv/tb/props/sco_stats_port_props.sv
 dv/tb/props/sco_top_props.sv
 dv/tb/props/sco_plan_covers.sv
 dv/tb/tb_top.sv
