@@ -33,6 +33,8 @@ module sco_coef
     output coef_bank_t                     lastgood_o,
     output coef_event_t                    event_o,
     output logic                           check_pending_o,
+    output logic                           check_swap_o,
+    output chan_t                          check_chan_o,
     output logic                           token_flight_o,
     output logic                           token_wait_o,
     output logic                           sw_commit_o,
@@ -682,6 +684,8 @@ module sco_coef
   assign lastgood_o      = lastgood_q;
   assign event_o         = event_q;
   assign check_pending_o = check_q.pending;
+  assign check_swap_o    = check_q.pending && check_q.table_swap;
+  assign check_chan_o    = check_q.chan;
   assign token_flight_o  = token_q || flight_q != '0;
   assign token_wait_o    = sw_change;
   assign sw_commit_o     = sw_commit_q;

@@ -284,6 +284,8 @@ module sco_core
 
   // coefficient unit
   logic  check_pending;
+  logic  check_swap;
+  chan_t check_chan;
   logic  token_flight;
   logic  token_wait;
   logic  sw_commit;
@@ -322,6 +324,8 @@ module sco_core
       .lastgood_o     (lastgood_o),
       .event_o        (event_o),
       .check_pending_o(check_pending),
+      .check_swap_o   (check_swap),
+      .check_chan_o   (check_chan),
       .token_flight_o (token_flight),
       .token_wait_o   (token_wait),
       .sw_commit_o    (sw_commit),
@@ -350,6 +354,8 @@ module sco_core
       .event_i       (event_o),
       .swap_confirm_i(swap_confirm),
       .swap_chan_i   (swap_chan),
+      .check_swap_i  (check_swap),
+      .check_chan_i  (check_chan),
       .spare_lock_i  (spare_lock),
       .spare_status_i(spare_status_o),
       .run_i         (hist_run),

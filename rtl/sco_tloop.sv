@@ -13,6 +13,8 @@ module sco_tloop
     input  coef_event_t                      event_i,
     input  logic                             swap_confirm_i,
     input  chan_t                            swap_chan_i,
+    input  logic                             check_swap_i,
+    input  chan_t                            check_chan_i,
     input  logic                             spare_lock_i,
     input  spare_status_t                    spare_status_i,
     input  hist_run_t                        run_i,
@@ -70,12 +72,28 @@ module sco_tloop
   assign owner_change = running_i != running_q;
   assign swap_now = event_i.decision && event_i.action == ACTION_TABLE;
 
+  // channels whose refresh is under way: a run or table in the RAMs, or a swap under check
+  logic [NUM_CHANNELS-1:0] served;
+
+  always_comb begin
+    served = '0;
+    if (state_q != JOB_IDLE) begin
+      served[job_q.chan] = 1'b1;
+    end
+    if (ready_q) begin
+      served[ready_chan_q] = 1'b1;
+    end
+    if (check_swap_i) begin
+      served[check_chan_i] = 1'b1;
+    end
+  end
+
   // channel of the next run: a queued refresh first, else round robin
   logic  [NUM_CHANNELS-1:0] queue_open;
   logic                     chan_found;
   chan_t                    next_chan;
 
-  assign queue_open = queue_q & ~excluded_i;
+  assign queue_open = queue_q & ~served & ~excluded_i;
 
   always_comb begin
     chan_found = 1'b0;
@@ -289,6 +307,7 @@ module sco_tloop
   `SCO_ASSERT(reach_current_a, eligible |-> credit_reach >= credit_t'(TABLE_BOUND))
   `SCO_ASSERT(ready_verified_a,
               table_ready_o |-> spare_status_i.verified && spare_status_i.tag == WRITER_SOLVER)
+  `SCO_ASSERT(queued_not_served_a, arm && queue_open != '0 |-> !served[next_chan])
   `SCO_ASSERT(one_table_a, !(ready_q && (state_q == JOB_START || state_q == JOB_PROGRAM)))
   `SCO_ASSERT(swap_ready_a, swap_now |-> $past(table_ready_o))
   `SCO_ASSERT(run_end_a, run_judged_i |-> $past(run_i.done))
@@ -296,6 +315,7 @@ module sco_tloop
   `SCO_ASSERT_KNOWN(ready_known_a, table_ready_o)
   `SCO_COVER(arm_c, hist_start_o.valid)
   `SCO_COVER(arm_queued_c, arm && queue_open != '0)
+  `SCO_COVER(queued_served_c, arm && (queue_q & served & ~excluded_i) != '0)
   `SCO_COVER(eligible_c, eligible && verify_pass)
   `SCO_COVER(verify_fault_c, verify_fault_o)
   `SCO_COVER(swap_c, swap_now)
