@@ -148,8 +148,8 @@ module sco_coef
     end
   end
 
-  // limiter sharing: the solver pass at cycle 3584 preempts a software pass, a software pass
-  // waits for a running solver pass, and it starts again in the cycle after every decision point
+  // limiter sharing: a waiting shadow commit keeps the solver pass from starting, and its own
+  // pass stops a solver pass, so its token never waits for the solver's limits
   typedef enum logic [1:0] {
     SW_IDLE,
     SW_RUN,
@@ -167,6 +167,7 @@ module sco_coef
   value_vec_t [NUM_COEF_KINDS-1:0] limit_result;
 
   logic                            commit_waiting;
+  logic                            commit_limits;
   logic                            spare_waiting;
   logic                            cancel_now;
   logic                            solver_start;
@@ -176,11 +177,10 @@ module sco_coef
   assign cancel_now     = (sw_req_i.commit || sw_req_i.spare_commit) && !cancel_q
       && (frozen_i || (running_i && !running_q));
   assign commit_waiting = sw_req_i.commit && !cancel_q && !cancel_now;
+  assign commit_limits = commit_waiting && !taken_q;
   assign spare_waiting = sw_req_i.spare_commit && !cancel_q && !cancel_now;
-  assign solver_start = limits_start && running_i && proposal_i.done;
-  assign sw_start = commit_waiting && !solver_start && !taken_q
-      && ((sw_state_q == SW_IDLE && (limit_busy == '0 || !solver_pass_q))
-      || (sw_state_q != SW_IDLE && decided_q));
+  assign solver_start = limits_start && running_i && proposal_i.done && !commit_limits;
+  assign sw_start = commit_limits && (sw_state_q == SW_IDLE || decided_q);
   assign software_mode = !solver_start;
 
   logic [LIMIT_W-1:0] step_cfg [NUM_COEF_KINDS];
@@ -286,7 +286,8 @@ module sco_coef
 
   always_comb begin
     for (int kind = 0; kind < NUM_COEF_KINDS; kind++) begin
-      kind_live[kind] = cfg_i.kind_en[kind] && !proposal_i.held[kind] && solver_valid_q;
+      kind_live[kind] = cfg_i.kind_en[kind] && !proposal_i.held[kind] && solver_valid_q
+          && !commit_limits;
       kind_take[kind] = kind_live[kind] && limit_fit[kind] && limit_changed[kind];
     end
     has_proposal = |kind_take;
@@ -640,7 +641,6 @@ module sco_coef
       // limiter owner
       if (solver_start) begin
         solver_pass_q <= 1'b1;
-        sw_state_q    <= SW_IDLE;
       end else if (sw_start) begin
         solver_pass_q <= 1'b0;
         sw_state_q    <= SW_RUN;
@@ -698,6 +698,8 @@ module sco_coef
               in_solve && period_i.count == COUNT_FRAME_W'(METRIC_BUDGET - 1) |-> metric_ready)
   `SCO_ASSERT(limits_budget_a, decide && solver_pass_q |-> limit_done == '1)
   `SCO_ASSERT(one_commit_request_a, !(sw_req_i.commit && sw_req_i.spare_commit))
+  `SCO_ASSERT(sw_limits_ended_a, sw_state_q == SW_READY |-> limit_busy == '0)
+  `SCO_ASSERT(solver_after_commit_a, solver_pass_q |-> !$past(commit_limits))
   `SCO_ASSERT_KNOWN(token_known_a, token_o)
   `SCO_ASSERT_KNOWN(event_known_a, event_o)
   `SCO_COVER(cancel_retire_c, event_q.decision && event_q.row == 4'd2 && event_q.retire != '0)

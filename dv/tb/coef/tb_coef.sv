@@ -314,7 +314,10 @@ module tb_coef;
   int unsigned         k_software;
   int unsigned         k_streak;
   int unsigned         k_over_check;
+  int unsigned         k_stop;
   int unsigned         sw_over_check;
+  int unsigned         late_commits;
+  int unsigned         late_resumes;
   int                  s_streak;
   bit                  s_wide;
   bit                  s_repeat;
@@ -374,6 +377,8 @@ module tb_coef;
   logic        [M-1:0] s_parity_mask;
   int                  s_exclude_cycle;
   logic        [M-1:0] s_exclude_mask;
+  int                  s_stop_cycle;
+  int                  s_resume_cycle;
   bit                  s_verdict_valid;
   bit                  s_proposal_done;
   bit          [  2:0] s_held;
@@ -495,6 +500,8 @@ module tb_coef;
     bit cancel_now;
     bit commit_w;
     bit spare_w;
+    bit taken_now;
+    taken_now = e_taken;
     r_token_now = e_token;
     e_token = 1'b0;
     e_event = '0;
@@ -521,9 +528,9 @@ module tb_coef;
     else if (r_token_now) r_accum_token = 1'b1;
     if (r_token_now) r_base_valid = 1'b0;
 
-    // limits with the counts of this cycle
+    // limits with the counts of this cycle, taken by a waiting shadow commit first
     if (period_i.phase == PHASE_SOLVE && period_i.count == COUNT_FRAME_W'(LIMITS_CYCLE)) begin
-      p_limits_ran = running_i && proposal_i.done;
+      p_limits_ran = running_i && proposal_i.done && !(commit_w && !taken_now);
       for (int kind = 0; kind < 3; kind++) begin
         vec_t value;
         for (int c = 0; c < M; c++) value[c] = get_value(r_gen.coef, kind, c);
@@ -531,6 +538,11 @@ module tb_coef;
                    r_acq[kind], int'(cfg_i.mu_shift_max)), kind_step(cfg_i, kind), kind_limit(
                    cfg_i, kind), p_fit[kind], p_changed[kind], p_result[kind]);
       end
+    end
+
+    if (commit_w && !taken_now && period_i.phase == PHASE_SOLVE
+        && period_i.count >= COUNT_FRAME_W'(LIMITS_CYCLE)) begin
+      p_limits_ran = 1'b0;
     end
 
     if (decide) begin
@@ -805,6 +817,15 @@ module tb_coef;
 
     running_i = chance(k_running);
     frozen_i = chance(k_frozen);
+
+    // adaptation stops after the limits start, and may run again before the decision point
+    s_stop_cycle = -1;
+    s_resume_cycle = -1;
+    if (chance(k_stop)) begin
+      s_stop_cycle = 2 + ACCUM_FRAMES + int'(LIMITS_CYCLE) + 1 + int'(below(440));
+      if (chance(50))
+        s_resume_cycle = s_stop_cycle + 3 + int'(below(2 + ACCUM_FRAMES + SOLVE_LAST - 2 - s_stop_cycle - 3));
+    end
     table_ready_i = chance(k_table);
     table_chan_i = chan_t'(below(M));
 
@@ -1010,6 +1031,12 @@ module tb_coef;
         sw_req_i.spare_chan   = chan_t'(below(M));
       end
     end
+    // a shadow commit while the solver's limits still run, or have ended, in this solve slot
+    if (!quiet && owned && !frozen_i && !r_pending && !sw_req_i.commit && !sw_req_i.spare_commit
+        && s_stop_cycle >= 0 && index == s_stop_cycle + 1) begin
+      sw_req_i.commit = 1'b1;
+      late_commits++;
+    end
     if (!quiet && owned && !frozen_i && !r_pending && !sw_req_i.commit && !sw_req_i.spare_commit
         && !shadow_wr_i.valid && chance(
             1
@@ -1064,6 +1091,11 @@ module tb_coef;
     period_i.decision = phase == PHASE_SOLVE && count == int'(SOLVE_LAST);
     period_i.window_log2 = 5'd16;
     parity_chan_i = (index == s_parity_cycle) ? s_parity_mask : '0;
+    if (index == s_stop_cycle) running_i = 1'b0;
+    if (index == s_resume_cycle) begin
+      running_i = 1'b1;
+      late_resumes++;
+    end
     if (index == s_exclude_cycle) excluded_i = s_exclude_mask;
     if (index == 0) included_i = ~excluded_i;
 
@@ -1221,6 +1253,35 @@ module tb_coef;
     check(sw_cancels_seen != 0, "no software request cancelled");
   endtask
 
+  // a shadow commit after adaptation stops in the solve slot takes the limiters from the solver
+  task automatic test_commit_limits(int periods);
+    test_name       = "commit_limits";
+    k_wide          = 0;
+    k_over_check    = 0;
+    k_valid         = 85;
+    k_running       = 100;
+    k_frozen        = 0;
+    k_done          = 100;
+    k_held          = 5;
+    k_parity        = 0;
+    k_exclude       = 0;
+    k_table         = 10;
+    k_always_better = 1;
+    k_limit_stress  = 0;
+    k_software      = 1;
+    k_streak        = 0;
+    k_stop          = 70;
+    do_reset();
+    late_commits = 0;
+    late_resumes = 0;
+    run_periods(periods);
+    k_software = 0;
+    k_stop     = 0;
+    check(late_commits != 0, "no shadow commit after the limits started");
+    check(late_resumes != 0, "adaptation never ran again before a decision point");
+    $display("late shadow commits %0d, resumed %0d", late_commits, late_resumes);
+  endtask
+
   // a software commit over a check left pending by an invalid window, with adaptation off
   task automatic test_over_check(int periods);
     test_name       = "over_check";
@@ -1353,6 +1414,7 @@ module tb_coef;
     if (only == "" || only == "decision_rows") test_decision_rows(2 * periods);
     if (only == "" || only == "sw_tokens") test_sw_tokens(periods);
     if (only == "" || only == "over_check") test_over_check(periods);
+    if (only == "" || only == "commit_limits") test_commit_limits(periods);
     $display("rows taken %p, confirmations %0d, bound hits %0d", rows_seen, confirms, bound_hits);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_coef failed");
