@@ -500,6 +500,20 @@ module sco_core
     end
   end
 
+  // the hardware readers keep to their part of the solve slot
+`ifndef SYNTHESIS
+  logic hardware_read;
+  logic read_window;
+
+  assign hardware_read = snap_req[READER_HEALTH].valid || snap_req[READER_COEF].valid
+      || snap_req[READER_SOLVER].valid;
+  assign read_window = period.phase == PHASE_SOLVE
+      && period.count >= COUNT_FRAME_W'(SNAP_READY_CYCLE)
+      && period.count < COUNT_FRAME_W'(LIMITS_START);
+
+  `SCO_ASSERT(hardware_reads_a, hardware_read |-> read_window)
+`endif
+
   `SCO_ASSERT(core_latency_a, m_axis_tvalid_o == valid_pipe_q[DATAPATH_LATENCY-1])
   `SCO_ASSERT(token_at_decision_a, token_o |-> period.decision || sw_taken_o)
   `SCO_ASSERT_KNOWN(token_known_a, token_o)
@@ -507,11 +521,6 @@ module sco_core
   `SCO_ASSERT_KNOWN(running_known_a, running)
   `SCO_ASSERT(one_hist_start_a, !(tloop_start.valid && hist_capture_i.valid))
   `SCO_ASSERT(hist_start_idle_a, tloop_start.valid |-> !hist_busy)
-  `SCO_ASSERT(hardware_reads_a,
-              snap_req[READER_HEALTH].valid || snap_req[READER_COEF].valid
-              || snap_req[READER_SOLVER].valid
-              |-> period.phase == PHASE_SOLVE && period.count >= COUNT_FRAME_W'(SNAP_READY_CYCLE)
-              && period.count < COUNT_FRAME_W'(LIMITS_START))
   `SCO_COVER(decision_token_c, token_o && period.decision)
   `SCO_COVER(software_token_c, token_o && sw_taken_o)
   `SCO_COVER(frozen_c, frozen)

@@ -4,11 +4,11 @@ module sco_stats_port
   import sco_pkg::*;
   import sco_stats_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     input  stats_req_t [NUM_READERS-1:0] req_i,
     output logic       [NUM_READERS-1:0] gnt_o,
-    output stats_req_t                    selected_o
+    output stats_req_t                   selected_o
 );
 
   logic                   ready_q;
@@ -56,8 +56,8 @@ module sco_stats_port
     end
   end
 
-  `SCO_ASSERT(software_grant_bound_a, request[READER_SW] && sw_wait_q >= SNAP_WAIT_W'(SNAP_GRANT_MAX)
-                                      |-> gnt_o[READER_SW])
+  `SCO_ASSERT(software_grant_bound_a,
+              request[READER_SW] && sw_wait_q >= SNAP_WAIT_W'(SNAP_GRANT_MAX) |-> gnt_o[READER_SW])
   `SCO_ASSERT(one_grant_a, $onehot0(gnt_o))
   `SCO_ASSERT_KNOWN(grant_known_a, gnt_o)
   `SCO_COVER(read_contention, $countones(request) > 1)

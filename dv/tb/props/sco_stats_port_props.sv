@@ -19,7 +19,7 @@ module sco_stats_port_props
   // own count of the cycles the software request has been held without a grant
   wait_t                   waits_q;
   logic                    started_q;
-  logic [NUM_READERS-1:0] request;
+  logic  [NUM_READERS-1:0] request;
   logic                    sw_waiting;
 
   always_comb begin
