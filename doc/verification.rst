@@ -878,7 +878,7 @@ that a proof asserts, the invariants that close its induction included, is
 also a concurrent assertion in simulation, in the unit or in a checker of
 ``dv/tb/props`` that is bound into it. The rules that a proof assumes of the
 units around it are assertions in the top-level simulation. ``make formal``
-runs the six jobs side by side as part of continuous integration, and
+runs the seven jobs side by side as part of continuous integration, and
 ``formal/README.rst`` lists every property with its assertion in simulation.
 
 .. list-table::
@@ -933,6 +933,13 @@ runs the six jobs side by side as part of continuous integration, and
      - ``sco_regs`` with every input free and the answers of the core
        bounded as in :doc:`interface` and :doc:`datapath`, base case 8
        cycles, induction depth 8
+   * - ``formal/snap_grant``
+     - passes
+     - the software reader of the snapshot port is granted within 4093
+       cycles of its request, the bound of :doc:`core`, whatever the hardware
+       readers request, and every grant follows the priority order
+     - ``sco_stats_port`` with every request free, base case 6 cycles,
+       induction depth 6
 
 Cover points
 ------------
@@ -1114,7 +1121,9 @@ Thirty one-line faults are planted in the RTL to check that the tests find
 real faults. A script (``dv/mutants/draw.py``) draws the lines with ``shuf``
 from a fixed random source and takes each line's fault from a fixed list of
 operators. Half of the faults are in control logic and half in data logic,
-shared across the units as below.
+shared across the units as below. The table now holds 29 rows, because the
+line of one solver data fault (a microcode shift base that no program
+selected) was removed with its dead decoder arm.
 
 .. list-table::
    :header-rows: 1
@@ -1162,8 +1171,8 @@ shared across the units as below.
      - ``hist_unit``
    * - solver
      - 1
+     - 2
      - 3
-     - 4
      - ``solver_exact``
    * - coef
      - 2
@@ -1182,8 +1191,8 @@ shared across the units as below.
      - ``top_regs``
    * - total
      - 15
-     - 15
-     - 30
+     - 14
+     - 29
      -
 
 The rows are kept in ``dv/mutants/mutants.tsv`` with the old text, the new
