@@ -4,7 +4,6 @@ package sco_core_tb_pkg;
   import sco_tb_pkg::*;
 
   localparam int unsigned GRANT_TIMEOUT = 2 * SOLVE_FRAMES;
-  localparam int unsigned PARITY_LATENCY = INGRESS_LATENCY + LUTPOOL_LATENCY;
   localparam int unsigned GENERATION_FIELDS = 5 * NUM_CHANNELS + 5;
 
   typedef enum {

@@ -10,6 +10,8 @@ package sco_tb_pkg;
   localparam int unsigned VERIFY_LIMIT = NUM_PAIRS + 8;
   localparam int unsigned APB_TIMEOUT = 64;
   localparam int unsigned HISTORY_DEPTH = 64;
+  localparam int unsigned PARITY_LATENCY = INGRESS_LATENCY + LUTPOOL_LATENCY;
+  localparam int unsigned MAX_HYPOTHESES = 32;
 
   typedef struct packed {
     logic                  valid;
@@ -44,6 +46,19 @@ package sco_tb_pkg;
     logic [APB_DATA_W-1:0] prdata;
     logic                  pslverr;
   } apb_rsp_t;
+
+  // one apb.txt line, with the outcomes that each timing hypothesis of the model allows
+  typedef struct {
+    logic [APB_DATA_W/8-1:0] strobe;
+    logic [APB_DATA_W-1:0]   mask;
+    int                      min_wait;
+    int                      max_wait;
+    bit                      early;
+    int                      count;
+    logic [APB_DATA_W-1:0]   data[MAX_HYPOTHESES];
+    logic [APB_DATA_W-1:0]   data_mask[MAX_HYPOTHESES];
+    logic                    error[MAX_HYPOTHESES];
+  } apb_extra_t;
 
   typedef enum {
     COMMAND_FRAME,
@@ -136,6 +151,44 @@ package sco_tb_pkg;
     endfunction
   endclass
 
+  // parity_chan_o of every cycle, checked when the frame it belongs to leaves
+  class sco_parity_checker;
+    string                   directory;
+    sco_tally                tally;
+    logic [NUM_CHANNELS-1:0] history[HISTORY_DEPTH];
+
+    function new(string directory, sco_tally tally);
+      this.directory = directory;
+      this.tally = tally;
+    endfunction
+
+    function void record(longint cycle, logic [NUM_CHANNELS-1:0] parity);
+      history[int'(cycle % longint'(HISTORY_DEPTH))] = parity;
+    endfunction
+
+    // the channels of the lanes whose parity flag is set in the expected TUSER
+    function void check(sco_expected_frame entry, logic ready);
+      logic [NUM_CHANNELS-1:0] expected;
+      logic [NUM_CHANNELS-1:0] seen;
+      longint cycle;
+      if (entry == null || entry.lost || !entry.expected.valid || !ready) begin
+        return;
+      end
+      expected = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (entry.expected.user[NUM_LANES + lane]) begin
+          expected[entry.lanemap[lane % NUM_CHANNELS]] = 1'b1;
+        end
+      end
+      cycle = entry.drive_cycle + longint'(PARITY_LATENCY);
+      seen = history[int'(cycle % longint'(HISTORY_DEPTH))];
+      if (seen !== expected) begin
+        tally.fail($sformatf("%s frame %0d (stim.txt:%0d) cycle %0d parity_chan_o expected %h seen %h",
+                             directory, entry.frame_index, entry.line, cycle, expected, seen));
+      end
+    endfunction
+  endclass
+
   // text parsing
   function automatic void split(string text, ref string tokens[$]);
     int start;
@@ -153,6 +206,41 @@ package sco_tb_pkg;
         start = index;
       end
     end
+  endfunction
+
+  // +vectors, +capture and +watchdog of the replay testbenches
+  function automatic void replay_plusargs(output string directory, output string capture_path,
+                                          output int watchdog);
+    if (!$value$plusargs("vectors=%s", directory)) begin
+      $fatal(1, "missing +vectors=DIR");
+    end
+    if (!$value$plusargs("capture=%s", capture_path)) begin
+      capture_path = "";
+    end
+    if (!$value$plusargs("watchdog=%d", watchdog)) begin
+      watchdog = 100000;
+    end
+  endfunction
+
+  // the lines of a file without comments and blank lines
+  function automatic bit read_lines(string path, ref string lines[$]);
+    int file;
+    string line;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      return 1'b0;
+    end
+    while ($fgets(line, file)) begin
+      if (line.len() > 0 && line[line.len()-1] == "\n") begin
+        line = line.substr(0, line.len() - 2);
+      end
+      if (line.len() == 0 || line[0] == "#") begin
+        continue;
+      end
+      lines.push_back(line);
+    end
+    $fclose(file);
+    return 1'b1;
   endfunction
 
   function automatic bit parse_hex(string text, int unsigned width, output logic [63:0] value);
@@ -905,6 +993,140 @@ package sco_tb_pkg;
         default: begin
         end
       endcase
+    endfunction
+  endclass
+
+  // the strobe, early PENABLE and wait bounds of apb.txt, and PRDATA and PSLVERR kept at zero
+  // outside the cycle that completes an access
+  class sco_apb_extras;
+    string         directory;
+    sco_tally      tally;
+    bit            present;
+    apb_extra_t    lines[$];
+    apb_extra_t    current;
+    sco_apb_access started;
+    int            waits;
+
+    function new(string directory, sco_tally tally);
+      this.directory = directory;
+      this.tally = tally;
+    endfunction
+
+    function bit read();
+      string text[$];
+      string tokens[$];
+      apb_extra_t extra;
+      int strobe;
+      int mask;
+      int early;
+      int data;
+      int error;
+      present = read_lines({directory, "/apb.txt"}, text);
+      foreach (text[index]) begin
+        split(text[index], tokens);
+        if (tokens.size() < 5 || tokens.size() > 5 + MAX_HYPOTHESES
+            || $sscanf(text[index], "%h %h %d %d %d", strobe, mask, extra.min_wait,
+                       extra.max_wait, early) != 5) begin
+          $fatal(1, "bad apb.txt line %0d", index);
+        end
+        extra.strobe = strobe[APB_DATA_W/8-1:0];
+        extra.mask = mask;
+        extra.early = early != 0;
+        extra.count = tokens.size() - 5;
+        for (int hypothesis = 0; hypothesis < extra.count; hypothesis++) begin
+          if ($sscanf(tokens[5 + hypothesis], "%h/%h/%d", data, mask, error) != 3) begin
+            $fatal(1, "bad apb.txt line %0d", index);
+          end
+          extra.data[hypothesis] = data;
+          extra.data_mask[hypothesis] = mask;
+          extra.error[hypothesis] = error[0];
+        end
+        lines.push_back(extra);
+      end
+      return present;
+    endfunction
+
+    // the next line belongs to the next access the master starts
+    function apb_req_t drive(sco_apb_master apb, apb_req_t request);
+      if (!present) begin
+        return request;
+      end
+      if (apb.current != null && apb.current != started) begin
+        started = apb.current;
+        waits = 0;
+        if (lines.size() == 0) begin
+          tally.fail($sformatf("%s apb.txt ends before %s", directory, apb.where()));
+          current.strobe = '1;
+          current.mask = '1;
+          current.min_wait = 0;
+          current.max_wait = 0;
+          current.early = 1'b0;
+          current.count = 0;
+        end else begin
+          current = lines.pop_front();
+        end
+      end
+      if (request.psel) begin
+        request.pstrb = current.strobe;
+        if (current.early) begin
+          request.penable = 1'b1;
+        end
+      end
+      return request;
+    endfunction
+
+    // the response as the master judges it, with the bits outside the read mask taken as
+    // expected
+    function apb_rsp_t sample(sco_apb_master apb, apb_rsp_t response, bit in_reset,
+                              longint cycle);
+      bit completing;
+      bit reading;
+      completing = apb.phase == sco_apb_master::PHASE_ACCESS && response.pready === 1'b1;
+      reading = completing && !apb.current.write;
+      if (!in_reset) begin
+        if (!reading && response.prdata !== '0) begin
+          tally.fail($sformatf("%s cycle %0d prdata %h outside a completing read", directory,
+                               cycle, response.prdata));
+        end
+        if (!completing && response.pslverr !== 1'b0) begin
+          tally.fail($sformatf("%s cycle %0d pslverr %b outside a completing access", directory,
+                               cycle, response.pslverr));
+        end
+      end
+      if (!present || apb.phase != sco_apb_master::PHASE_ACCESS) begin
+        return response;
+      end
+      if (!completing) begin
+        waits++;
+        return response;
+      end
+      if (waits < current.min_wait || waits > current.max_wait) begin
+        tally.fail($sformatf("%s cycle %0d %s completed after %0d wait states, expected %0d to %0d",
+                             directory, cycle, apb.where(), waits, current.min_wait,
+                             current.max_wait));
+      end
+      if (reading && current.count == 0) begin
+        response.prdata = (response.prdata & current.mask) | (apb.current.data & ~current.mask);
+      end
+      return response;
+    endfunction
+
+    // the hypotheses that allow a completed access
+    function logic [MAX_HYPOTHESES-1:0] allowed(apb_rsp_t response, bit reading);
+      logic [MAX_HYPOTHESES-1:0] result;
+      result = '0;
+      for (int hypothesis = 0; hypothesis < current.count; hypothesis++) begin
+        result[hypothesis] = response.pslverr === current.error[hypothesis]
+            && (!reading || (response.prdata & current.data_mask[hypothesis])
+                === (current.data[hypothesis] & current.data_mask[hypothesis]));
+      end
+      return result;
+    endfunction
+
+    function void finish();
+      if (present && lines.size() != 0) begin
+        tally.fail($sformatf("%s %0d apb.txt lines left over", directory, lines.size()));
+      end
     endfunction
   endclass
 

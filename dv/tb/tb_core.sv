@@ -1,6 +1,5 @@
-`ifndef SCO_CORE_LUTPOOL
-`define SCO_CORE_LUTPOOL dut.u_datapath.u_lutpool
-`endif
+`define SCO_CORE dut
+`define SCO_LUTPOOL dut.u_datapath.u_lutpool
 
 module tb_core;
 
@@ -11,11 +10,8 @@ module tb_core;
   import sco_tb_pkg::*;
   import sco_core_tb_pkg::*;
 
-  localparam int unsigned HALF_PERIOD = 1250;
-  localparam int unsigned SAMPLE_DELAY = 625;
-  localparam int unsigned RAM_BIT_W = $clog2(2 * ENTRY_W);
+  `include "sco_clock.svh"
 
-  logic                              clk;
   logic                              rst_n;
   logic                              rst_sync_n;
   logic                              adc_valid;
@@ -69,15 +65,8 @@ module tb_core;
   logic                              hist_busy;
   logic [NUM_IRQ-1:0]                irq_event;
 
-  sco_core_bench bench;
-  logic [NUM_CHANNELS-1:0] parity_history [HISTORY_DEPTH];
-
-  initial begin
-    clk = 1'b0;
-    forever begin
-      #(HALF_PERIOD) clk = ~clk;
-    end
-  end
+  sco_core_bench     bench;
+  sco_parity_checker parity;
 
   // same reset timing as the top level
   sco_rst_sync u_rst_sync (
@@ -141,44 +130,8 @@ module tb_core;
     .irq_event_o         (irq_event)
   );
 
-  // parity flips, one generate branch per table because the RAM path needs constant indices
-  event flip_event;
-  int unsigned flip_table;
-  logic [PAIR_W-1:0] flip_address;
-  logic [RAM_BIT_W-1:0] flip_bit;
-
-  for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : gen_flip
-    always @(flip_event) begin
-      if (flip_table == table_index) begin
-        `SCO_CORE_LUTPOOL.gen_table[table_index].u_ram.flip(flip_address, flip_bit);
-      end
-    end
-  end
-
-  function automatic int history_index(longint cycle);
-    return int'(cycle % longint'(HISTORY_DEPTH));
-  endfunction
-
-  // parity flags per channel, checked against TUSER when the frame leaves
-  function automatic void check_parity(sco_expected_frame entry);
-    logic [NUM_CHANNELS-1:0] expected;
-    logic [NUM_CHANNELS-1:0] seen;
-    if (entry == null || entry.lost || !entry.expected.valid || !tready) begin
-      return;
-    end
-    expected = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (entry.expected.user[NUM_LANES + lane]) begin
-        expected[entry.lanemap[lane % NUM_CHANNELS]] = 1'b1;
-      end
-    end
-    seen = parity_history[history_index(entry.drive_cycle + longint'(PARITY_LATENCY))];
-    if (seen !== expected) begin
-      bench.tally.fail($sformatf("%s frame %0d (stim.txt:%0d) cycle %0d parity_chan_o expected %h seen %h",
-                                 bench.directory, entry.frame_index, entry.line,
-                                 entry.drive_cycle + longint'(PARITY_LATENCY), expected, seen));
-    end
-  endfunction
+  `include "sco_flip.svh"
+  `include "sco_core_probe.svh"
 
   // inputs change at the falling edge and outputs are sampled a quarter period later
   initial begin
@@ -186,21 +139,12 @@ module tb_core;
     string capture_path;
     int watchdog;
     beat_t seen;
-    core_outputs_t outputs;
     sco_expected_frame entry;
     longint drive_time;
-    spare_status_t spare_seen;
 
-    if (!$value$plusargs("vectors=%s", directory)) begin
-      $fatal(1, "missing +vectors=DIR");
-    end
-    if (!$value$plusargs("capture=%s", capture_path)) begin
-      capture_path = "";
-    end
-    if (!$value$plusargs("watchdog=%d", watchdog)) begin
-      watchdog = 100000;
-    end
+    replay_plusargs(directory, capture_path, watchdog);
     bench = new(directory);
+    parity = new(directory, bench.tally);
     if (!bench.open(capture_path)) begin
       $fatal(1, "cannot open the vectors in %s", directory);
     end
@@ -234,56 +178,22 @@ module tb_core;
       hist_capture = bench.capture_start;
       hist_req = bench.hist_request;
       bench.spare.drive(bench.port_enable(), tbl_req, verify_start);
-      foreach (bench.flips[index]) begin
-        flip_table = bench.flips[index].table_index;
-        flip_address = PAIR_W'(bench.flips[index].entry >> 1);
-        flip_bit = RAM_BIT_W'((bench.flips[index].entry & 1) * ENTRY_W
-                              + bench.flips[index].bit_index);
-        ->flip_event;
-        #1;
-      end
+      flip_bits(bench.flips);
 
       #(longint'(SAMPLE_DELAY) - ($time - drive_time));
-      parity_history[history_index(bench.cycle)] = parity_chan;
+      parity.record(bench.cycle, parity_chan);
       seen.valid = tvalid;
       seen.user = tuser;
       seen.data = tdata;
       entry = bench.stream.sample(bench.cycle, seen, tready, 1'b1, overrun, bench.reset_start);
       if (!bench.reset_start) begin
-        check_parity(entry);
+        parity.check(entry, tready);
       end
-      // the table program's own verify passes end with no software pass waiting
-      spare_seen = spare_status;
-      if (bench.spare.passes.size() == 0) begin
-        spare_seen.done = 1'b0;
-      end
-      bench.spare.sample(bench.cycle, tbl_ready, tbl_rsp, tbl_refused, spare_seen,
-                         spare_status.locked, bench.reset_start);
       bench.snaps.sample(bench.cycle, snap_gnt, snap_rsp, bench.reset_start);
-      if (!bench.in_reset) begin
-        bench.sample_hist(hist_busy, hist_rsp);
-      end
       if (bench.cycle > 0) begin
         bench.counters.sample(bench.cycle, stuck, overrange_count);
       end
-      outputs.token = token;
-      outputs.generation = generation;
-      outputs.event_seen = coef_event;
-      outputs.verdict = verdict;
-      outputs.log_entry = log_entry;
-      outputs.status = status;
-      outputs.shadow = shadow;
-      outputs.active = active;
-      outputs.lastgood = lastgood;
-      outputs.taken = sw_taken;
-      outputs.cancel = sw_cancel;
-      outputs.hist_run = hist_run;
-      outputs.log_head = log_head;
-      outputs.log_count = log_count;
-      outputs.log_overflow = log_overflow;
-      outputs.irq = irq_event;
-      outputs.spare_status = spare_status;
-      bench.sample_outputs(outputs);
+      sample_core(bench);
 
       if (bench.finished()) begin
         break;

@@ -1,3 +1,5 @@
+`define SCO_LUTPOOL dut.u_lutpool
+
 module tb_datapath;
 
   timeunit 1ps;
@@ -6,12 +8,8 @@ module tb_datapath;
   import sco_pkg::*;
   import sco_tb_pkg::*;
 
-  localparam int unsigned HALF_PERIOD = 1250;
-  localparam int unsigned SAMPLE_DELAY = 625;
-  localparam int unsigned PARITY_LATENCY = INGRESS_LATENCY + LUTPOOL_LATENCY;
-  localparam int unsigned RAM_BIT_W = $clog2(2 * ENTRY_W);
+  `include "sco_clock.svh"
 
-  logic                                clk;
   logic                                rst_n;
   logic                                rst_sync_n;
   logic                                adc_valid;
@@ -41,16 +39,9 @@ module tb_datapath;
   logic [TUSER_W-1:0]                  tuser;
   logic                                overrun;
 
-  sco_bench bench;
+  sco_bench          bench;
+  sco_parity_checker parity;
   sco_expected_frame code_due[$];
-  logic [NUM_CHANNELS-1:0] parity_history [HISTORY_DEPTH];
-
-  initial begin
-    clk = 1'b0;
-    forever begin
-      #(HALF_PERIOD) clk = ~clk;
-    end
-  end
 
   // the datapath takes the synchronized reset, as in the top level
   sco_rst_sync u_rst_sync (
@@ -90,19 +81,7 @@ module tb_datapath;
     .overrun_o        (overrun)
   );
 
-  // parity flips, one generate branch per table because the RAM path needs constant indices
-  event flip_event;
-  int unsigned flip_table;
-  logic [PAIR_W-1:0] flip_address;
-  logic [RAM_BIT_W-1:0] flip_bit;
-
-  for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : gen_flip
-    always @(flip_event) begin
-      if (flip_table == table_index) begin
-        dut.u_lutpool.gen_table[table_index].u_ram.flip(flip_address, flip_bit);
-      end
-    end
-  end
+  `include "sco_flip.svh"
 
   // ingress tap, checked for frames that no reset interrupted
   function automatic void check_code_frame(longint cycle);
@@ -129,31 +108,6 @@ module tb_datapath;
     bench.tally.record(ok);
   endfunction
 
-  function automatic int history_index(longint cycle);
-    return int'(cycle % longint'(HISTORY_DEPTH));
-  endfunction
-
-  // parity flags per channel, checked against TUSER when the frame leaves
-  function automatic void check_parity(sco_expected_frame entry);
-    logic [NUM_CHANNELS-1:0] expected;
-    logic [NUM_CHANNELS-1:0] seen;
-    if (entry == null || entry.lost || !entry.expected.valid || !tready) begin
-      return;
-    end
-    expected = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (entry.expected.user[NUM_LANES + lane]) begin
-        expected[entry.lanemap[lane % NUM_CHANNELS]] = 1'b1;
-      end
-    end
-    seen = parity_history[history_index(entry.drive_cycle + longint'(PARITY_LATENCY))];
-    if (seen !== expected) begin
-      bench.tally.fail($sformatf("%s frame %0d (stim.txt:%0d) cycle %0d parity_chan_o expected %h seen %h",
-                                 bench.directory, entry.frame_index, entry.line,
-                                 entry.drive_cycle + longint'(PARITY_LATENCY), expected, seen));
-    end
-  endfunction
-
   // inputs change at the falling edge and outputs are sampled a quarter period later
   initial begin
     string directory;
@@ -163,16 +117,9 @@ module tb_datapath;
     sco_expected_frame entry;
     longint drive_time;
 
-    if (!$value$plusargs("vectors=%s", directory)) begin
-      $fatal(1, "missing +vectors=DIR");
-    end
-    if (!$value$plusargs("capture=%s", capture_path)) begin
-      capture_path = "";
-    end
-    if (!$value$plusargs("watchdog=%d", watchdog)) begin
-      watchdog = 100000;
-    end
+    replay_plusargs(directory, capture_path, watchdog);
     bench = new(directory, 1'b1, 0);
+    parity = new(directory, bench.tally);
     if (!bench.open(capture_path)) begin
       $fatal(1, "cannot open the vectors in %s", directory);
     end
@@ -199,22 +146,16 @@ module tb_datapath;
       if (bench.entry != null) begin
         code_due.push_back(bench.entry);
       end
-      foreach (bench.flips[index]) begin
-        flip_table = bench.flips[index].table_index;
-        flip_address = PAIR_W'(bench.flips[index].entry >> 1);
-        flip_bit = RAM_BIT_W'((bench.flips[index].entry & 1) * ENTRY_W + bench.flips[index].bit_index);
-        ->flip_event;
-        #1;
-      end
+      flip_bits(bench.flips);
 
       #(longint'(SAMPLE_DELAY) - ($time - drive_time));
-      parity_history[history_index(bench.cycle)] = parity_chan;
+      parity.record(bench.cycle, parity_chan);
       seen.valid = tvalid;
       seen.user = tuser;
       seen.data = tdata;
       entry = bench.stream.sample(bench.cycle, seen, tready, 1'b1, overrun, bench.reset_start);
       if (!bench.reset_start) begin
-        check_parity(entry);
+        parity.check(entry, tready);
       end
       check_code_frame(bench.cycle);
       bench.spare.sample(bench.cycle, tbl_ready, tbl_rsp, tbl_refused, spare_status, spare_lock,

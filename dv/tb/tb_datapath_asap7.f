@@ -13,6 +13,7 @@ rtl/sco_skew_pass.sv
 rtl/sco_skew.sv
 rtl/sco_egress.sv
 rtl/sco_datapath.sv
++incdir+dv/tb
 dv/tb/sco_tb_pkg.sv
 dv/tb/sco_generation_check.sv
 dv/tb/tb_datapath.sv
