@@ -367,10 +367,10 @@ Core scenarios at the top level
 Each calibration test on ``tb_core.sv`` has a twin on ``tb_core_top.sv``
 that runs the same scenario file on ``sco_top``, with every input of
 ``sco_core`` written through the APB and compared at the core's ports, and
-ends with a readback of the coefficient banks, the status, the counters and
-the fault log. A twin first runs one period with the reset configuration,
-because the configuration in effect after reset is loaded before any access
-can change it.
+ends with a readback, compared with the model, of every register that a read
+returns without side effects (see ``dv/tb/README.rst``). A twin first runs
+one period with the reset configuration, because the configuration in effect
+after reset is loaded before any access can change it.
 
 .. list-table::
    :header-rows: 1

@@ -7,23 +7,32 @@ from .build import LATENCY
 from .cases import Case, CaseBuilder, PlantCodes, check_expectations, checked_core, load_case
 from .core import cfg_reset
 from .core_stimulus import Capture, ExcludeClear, HistRead, HistWrite, LogOverflowClear, LogPop
+from .datapath import IngressCounters
 from .generation import StimulusError
+from .period import PHASE_SOLVE
 from .pipeline import DRAIN
 from .plant import Multitone, Plant, dbfs_amplitude
-from .regs import CONFIG, FULL
+from .regs import CONFIG, FULL, register_map
 from .stimulus import (CfgSet, Comment, Ctrl, FaultClear, Flip, Frame, OverrangeClear, Ready, Reset,
                        ShadowWrite, SwReq, TableClear, TableRead, TableVerify, TableWrite,
                        write_expected, write_stimulus)
-from .tables import WRITER_APB
+from .tables import VERIFY_MISMATCH, VERIFY_MONOTONE, VERIFY_PARITY, VERIFY_WRITER, WRITER_APB
+from .tloop import table_bound
 
 # register offsets
+ID = 0x000
+VERSION = 0x004
+BUILD = 0x008
 CTRL = 0x010
 CMD = 0x014
 STATUS = 0x018
 FAULT = 0x01C
 EXCLUDE = 0x020
+STUCK = 0x024
+PARITY = 0x028
 TABLE_VALID = 0x02C
 IRQ_RAW = 0x040
+IRQ_ENABLE = 0x044
 IRQ_STATUS = 0x048
 MAP_SHADOW0 = 0x060
 MAP_SHADOW1 = 0x064
@@ -31,6 +40,7 @@ MAP_ACTIVE0 = 0x068
 MAP_ACTIVE1 = 0x06C
 MAP_APPLY = 0x070
 COUNT_FIRST = 0x100
+OVR_COUNT = 0x180
 COEF_SEL = 0x200
 COEF_DATA = (0x204, 0x208, 0x20C)
 SPARE_ADDR = 0x240
@@ -40,6 +50,8 @@ SPARE_CMD = 0x24C
 SNAP_SEL = 0x220
 SNAP_LO = 0x224
 SNAP_HI = 0x228
+SNAP_WINDOW = 0x22C
+SPARE_STATUS = 0x250
 HIST_CTRL = 0x280
 HIST_STATUS = 0x284
 HIST_ADDR = 0x288
@@ -70,9 +82,20 @@ SPARE_COMMIT = 1 << 2
 LOG_OVERFLOW = 1 << 8
 LOG_DEPTH = 32
 WARM_UP_TONE = 211e6
-COUNT_WINDOW, COUNT_INVALID, COUNT_TOKEN, COUNT_OVERRUN, COUNT_PARITY = 0, 1, 5, 6, 7
+COUNT_WINDOW, COUNT_INVALID, COUNT_COMMIT, COUNT_TABLE, COUNT_ROLLBACK = 0, 1, 2, 3, 4
+COUNT_TOKEN, COUNT_OVERRUN, COUNT_PARITY = 5, 6, 7
 IRQ_PARITY = 8
 VERDICT_MARGIN = 4
+# cycles around a change of state in which the readback leaves the field open
+STATE_MARGIN = 4
+SNAP_COPY = 128
+STATUS_PHASE = 0x700
+STATUS_HIST_BUSY = 1 << 7
+STATUS_TABLE_BUSY = 1 << 6
+STATUS_SOLVER_BUSY = 1 << 5
+STATUS_TOKEN_FLIGHT = 1 << 4
+STATUS_TOKEN_WAIT = 1 << 3
+STATUS_CHECK_PENDING = 1 << 2
 
 PULSES = (ShadowWrite, FaultClear, ExcludeClear, LogPop, LogOverflowClear, OverrangeClear, TableWrite,
           TableRead, TableVerify, TableClear, Capture, HistRead, HistWrite)
@@ -154,6 +177,12 @@ class TopTranslator:
         self.hist_addr = None
         self.cfg = {}
         self.ctrl = None
+        registers = register_map(self.build)
+        self.map_shadow = [registers[MAP_SHADOW0].reset, registers[MAP_SHADOW1].reset]
+        self.snap_sel = 0
+        self.snap_high = None
+        self.spare_cmd = []
+        self.hist_chan = 0
 
     def _at(self, cycle, command):
         self.pending.setdefault(cycle, []).append(command)
@@ -243,9 +272,11 @@ class TopTranslator:
             effect = None
             if command.map_apply:
                 slots = [int(chan) for chan in command.lanemap]
-                self.write(MAP_SHADOW0, sum(chan << (4 * slot) for slot, chan in enumerate(slots[:8])))
+                self.map_shadow[0] = sum(chan << (4 * slot) for slot, chan in enumerate(slots[:8]))
+                self.write(MAP_SHADOW0, self.map_shadow[0])
                 if build.channels > 8:
-                    self.write(MAP_SHADOW1, sum(chan << (4 * slot) for slot, chan in enumerate(slots[8:])))
+                    self.map_shadow[1] = sum(chan << (4 * slot) for slot, chan in enumerate(slots[8:]))
+                    self.write(MAP_SHADOW1, self.map_shadow[1])
                 effect = self.write(MAP_APPLY, 1, SwReq(map_apply=True, lanemap=command.lanemap))
             if command.commit:
                 effect = self.write(CMD, CMD_COMMIT, SwReq(commit=True))
@@ -253,6 +284,7 @@ class TopTranslator:
                 chan = int(command.spare_chan)
                 effect = self.write(SPARE_CMD, chan << 8 | SPARE_COMMIT,
                                     SwReq(spare_commit=True, spare_chan=chan))
+                self.spare_cmd.append(self.accesses[-1])
             return effect
         if isinstance(command, ShadowWrite):
             self._select(0, command.chan)
@@ -286,11 +318,13 @@ class TopTranslator:
             access = TopAccess(False, SPARE_RDATA, data, min_wait=SPARE_READ_WAITS,
                                max_wait=build.pairs + 10)
             return self.access(access, command)
-        if isinstance(command, TableVerify):
-            return self.write(SPARE_CMD, SPARE_VERIFY, command)
-        if isinstance(command, TableClear):
-            return self.write(SPARE_CMD, SPARE_CLEAR, command)
+        if isinstance(command, (TableVerify, TableClear)):
+            effect = self.write(SPARE_CMD, SPARE_VERIFY if isinstance(command, TableVerify) else SPARE_CLEAR,
+                                command)
+            self.spare_cmd.append(self.accesses[-1])
+            return effect
         if isinstance(command, Capture):
+            self.hist_chan = command.chan
             return self.write(HIST_CTRL, command.chan << 8 | 1, command)
         if isinstance(command, HistRead):
             return self._hist_read(command)
@@ -324,19 +358,26 @@ class TopTranslator:
         reads += [(0, slot, (slot + offset) % 8) for slot in range(channels) for offset in (0, 4)]
         for half, slot, stat in reads:
             key = (decision, half, slot, stat)
-            self.write(SNAP_SEL, half << 12 | stat << 8 | slot)
+            self.snap_sel = half << 12 | stat << 8 | slot
+            self.snap_high = key
+            self.write(SNAP_SEL, self.snap_sel)
 
             def low(_, key=key):
                 return self.snap_values[key] & FULL, FULL
 
             def high(_, key=key):
-                value = (self.snap_values[key] >> 32) & 0xFFFF
-                return (value | (0xFFFF0000 if value & 0x8000 else 0)), FULL
+                return self.snap_high_word(key), FULL
             access = TopAccess(False, SNAP_LO, low, min_wait=SNAP_READ_WAITS[0],
                                max_wait=SNAP_READ_WAITS[1])
             self.access(access, None, SNAP_READ_WAITS[2])
             self.snap_accesses.append((decision, half, access.start))
             self.read(SNAP_HI, high)
+
+    def snap_high_word(self, key):
+        if key is None:
+            return 0
+        value = (self.snap_values[key] >> 32) & 0xFFFF
+        return value | (0xFFFF0000 if value & 0x8000 else 0)
 
     def _select(self, bank, chan):
         word = bank << 8 | chan
@@ -432,15 +473,22 @@ class TopCaseBuilder(CaseBuilder):
         return enabled
 
 
-def readback(translator, core, final, build):
-    """Reads after the drain of every value the core model knows at that cycle. The fault log
-    reads take the model that has seen the readback's own pops (final["core"])."""
+def readback(translator, core, final, build, commands):
+    """Reads after the drain of every register that a read returns without side effects. The
+    reads whose value moves with time take the model that has seen the readback (final["core"]).
+    While adaptation runs the solver owns the shadow bank and the spare, so those reads end with
+    PSLVERR."""
     channels = build.channels
+    registers = register_map(build)
     faults = core.faults.bits
     generation = core.generation
     running = bool(core.ctrl["adapt_en"] and not any(core.ctrl["bypass"]) and not faults)
+    first = core.resets[-1][1] if core.resets else 0
 
-    # the solver owns the shadow bank while adaptation runs, so those reads end with PSLVERR
+    # constants
+    for offset in (ID, VERSION, BUILD):
+        translator.read(offset, registers[offset].reset)
+
     banks = (core.coef.shadow, core.coef.active, core.coef.lastgood)
     for bank_index, bank in enumerate(banks):
         for chan in range(channels):
@@ -449,26 +497,29 @@ def readback(translator, core, final, build):
             for address, value in zip(COEF_DATA, (offset, gain, skew)):
                 translator.read(address, signed_word(value), error=running and bank_index == 0)
     translator._select(0, 0)
+    translator.read(COEF_SEL, 0)
 
-    bypass = generation.bypass_skew << 2 | generation.bypass_ogain << 1 | generation.bypass_lut
-    status = (bypass << 12 | int(core.coef.check_pending) << 2 | int(bool(faults)) << 1
-              | int(bool(running)))
-    # phase, the busy flags and the token flags follow timing the readback does not pin
-    translator.read(STATUS, status, mask=0x7007)
+    translator.read(STATUS, lambda cycle: status_word(final["core"], cycle, first))
+    translator.read(CMD, int(core.requests.commit))
     translator.read(FAULT, faults)
     translator.read(EXCLUDE, core.mask)
+    counters = ingress_counters(build, commands, int(core.cfg_in["stuck_threshold"]))
+    translator.read(STUCK, int(sum(int(bit) << lane for lane, bit in enumerate(counters.stuck))))
+    translator.read(PARITY, lambda cycle: parity_channels(final["core"], cycle, first))
     valid = sum(((generation.valid >> generation.set_of[chan]) & 1) << chan for chan in range(channels))
     translator.read(TABLE_VALID, valid)
     lanemap = [int(chan) for chan in generation.lanemap]
+    translator.read(MAP_SHADOW0, translator.map_shadow[0])
+    translator.read(MAP_SHADOW1, translator.map_shadow[1])
     translator.read(MAP_ACTIVE0, sum(chan << (4 * slot) for slot, chan in enumerate(lanemap[:8])))
     translator.read(MAP_ACTIVE1, sum(chan << (4 * slot) for slot, chan in enumerate(lanemap[8:])))
+    translator.read(MAP_APPLY, 0)
     translator.read(CTRL, int(core.ctrl["adapt_en"]) | core.ctrl["bypass"][0] << 4
                     | core.ctrl["bypass"][1] << 5 | core.ctrl["bypass"][2] << 6)
     for name, offset in CONFIG_OFFSET.items():
         translator.read(offset, int(core.cfg_in[name]))
 
     # counters and the raw interrupt bits since the last reset
-    first = core.resets[-1][1] if core.resets else 0
     irq = 0
     for cycle, mask in core.irq_events().items():
         if cycle >= first:
@@ -476,14 +527,33 @@ def readback(translator, core, final, build):
     tokens = sum(cycle >= first for cycle, _, _ in core.tokens)
     parity = sum(cycle >= first and (mask >> IRQ_PARITY) & 1 for cycle, mask in core.irq_events().items())
     translator.read(IRQ_RAW, irq)
+    translator.read(IRQ_ENABLE, 0)
     translator.read(IRQ_STATUS, 0)
     translator.read(COUNT_FIRST + 4 * COUNT_WINDOW, lambda cycle: verdict_count(final["core"], cycle, False))
     translator.read(COUNT_FIRST + 4 * COUNT_INVALID, lambda cycle: verdict_count(final["core"], cycle, True))
+    for index, kind in ((COUNT_COMMIT, "commit"), (COUNT_TABLE, "table"), (COUNT_ROLLBACK, "rollback")):
+        translator.read(COUNT_FIRST + 4 * index,
+                        lambda cycle, kind=kind: commit_count(final["core"], cycle, first, kind))
     translator.read(COUNT_FIRST + 4 * COUNT_TOKEN, tokens)
     expected = core.expected()
     lost = expected.overrun & (np.asarray(core.frame_cycles) + LATENCY >= first)
     translator.read(COUNT_FIRST + 4 * COUNT_OVERRUN, int(lost.sum()))
     translator.read(COUNT_FIRST + 4 * COUNT_PARITY, parity)
+    for lane in range(build.lanes):
+        translator.read(OVR_COUNT + 4 * lane, int(counters.overrange_count[lane]))
+
+    # snapshot, spare and histogram state; SNAP_LO, SPARE_RDATA and HIST_DATA are port reads
+    translator.read(SNAP_SEL, translator.snap_sel)
+    translator.read(SNAP_HI, lambda cycle, key=translator.snap_high: (translator.snap_high_word(key), FULL))
+    translator.read(SNAP_WINDOW, lambda cycle: snap_window(final["core"], cycle, first))
+    translator.read(SPARE_ADDR, translator.spare_copy << 16 | translator.spare_pair)
+    translator.read(SPARE_WDATA, 0, error=running)
+    translator.read(SPARE_CMD, lambda cycle, writes=list(translator.spare_cmd):
+                    spare_cmd_word(final["core"], writes))
+    translator.read(SPARE_STATUS, lambda cycle: spare_status(final["core"], cycle, build))
+    translator.read(HIST_CTRL, translator.hist_chan << 8)
+    ram, code = translator.hist_addr or (0, 0)
+    translator.read(HIST_ADDR, ram << 16 | code)
 
     # the last histogram run since the reset, whose records reset to zero
     runs = [record for cycle, record in core.run_lines if cycle >= first]
@@ -510,12 +580,162 @@ def readback(translator, core, final, build):
         code, chan, window = head
         return 1 << 31 | code << 24 | chan << 16 | window, FULL
 
+    translator.read(LOG_POP, 0)
     translator.read(LOG_STATUS, log_status)
     for _ in range(LOG_DEPTH):
         translator.read(LOG_HEAD, log_head)
         translator.write(LOG_POP, 1, LogPop())
     translator.read(LOG_HEAD, log_head)
     translator.read(LOG_STATUS, log_status)
+
+
+def unread_registers(build):
+    """Registers the readback leaves out, each with its reason."""
+    return {SNAP_LO: "a read requests the snapshot port and replaces the word that SNAP_HI returns",
+            SPARE_RDATA: "a read requests the table port and advances SPARE_ADDR.PAIR",
+            HIST_DATA: "a read requests the histogram port and advances HIST_ADDR.CODE"}
+
+
+def near(cycle, edges, margin=STATE_MARGIN):
+    return any(abs(cycle - edge) <= margin for edge in edges)
+
+
+def status_word(core, cycle, first):
+    """STATUS as a read in this cycle sees it. A field that changes within STATE_MARGIN cycles of
+    the read is left open, because the register stage behind it is not pinned."""
+    generation = core.generation
+    faults = core.faults.bits
+    running = bool(core.ctrl["adapt_en"] and not any(core.ctrl["bypass"]) and not faults)
+    bypass = generation.bypass_skew << 2 | generation.bypass_ogain << 1 | generation.bypass_lut
+    mask = FULL
+
+    # phase of the tap frame, from the period in progress or the last one
+    sequencer = core.sequencer
+    phase = sequencer.state(cycle)["phase"]
+    edges = []
+    for period in ([sequencer.current] if sequencer.current else []) + ([sequencer.last] if sequencer.last else []):
+        edges += [period.wait_start, period.settle0, period.accum_first, period.solve_start,
+                  period.decision + 1, period.transit_last + 1]
+    if near(cycle, edges):
+        mask &= ~STATUS_PHASE
+
+    # the window program runs in the solve slot while adaptation runs, at a time it chooses
+    solver = 0
+    if running and phase == PHASE_SOLVE:
+        mask &= ~STATUS_SOLVER_BUSY
+
+    # a run of the table loop or a capture, from its start to its done pulse
+    hist_busy = 0
+    hist_edges = []
+    for run, done, _ in core.hist.runs:
+        if run.start_cycle >= first:
+            hist_edges += [run.start_cycle, done]
+            hist_busy |= run.start_cycle <= cycle < done
+    current = core.hist.run
+    if core.hist.busy and current is not None and current.start_cycle >= first:
+        hist_edges.append(current.start_cycle)
+        hist_busy |= current.start_cycle <= cycle
+    if near(cycle, hist_edges):
+        mask &= ~STATUS_HIST_BUSY
+
+    # a table program from its start until its table is swapped or dropped
+    loop = core.tloop
+    table_busy = int((loop.job is not None and loop.job.started) or loop.waiting is not None)
+    starts = [start for start, _, _ in core.table_programs if start >= first]
+    if near(cycle, starts) or (loop.job is not None and not loop.job.started):
+        mask &= ~STATUS_TABLE_BUSY
+
+    # a token in the datapath, and software changes that wait for one
+    token_cycles = [token for token, _, _ in core.tokens if token >= first]
+    flight = any(token < cycle <= token + LATENCY for token in token_cycles)
+    if near(cycle, token_cycles + [token + LATENCY for token in token_cycles]):
+        mask &= ~(STATUS_TOKEN_FLIGHT | STATUS_TOKEN_WAIT | STATUS_CHECK_PENDING)
+    waiting = core.requests.any() or tuple(int(bit) for bit in core.ctrl["bypass"]) != tuple(
+        int(bit) for bit in core.coef.bypass)
+
+    word = (bypass << 12 | phase << 8 | int(hist_busy) << 7 | table_busy << 6 | solver << 5
+            | int(flight) << 4 | int(waiting) << 3 | int(core.coef.check_pending) << 2
+            | int(bool(faults)) << 1 | int(running))
+    return word & mask, mask
+
+
+def ingress_counters(build, commands, threshold):
+    """Run lengths and over-range counts after the last frame, from the frames presented."""
+    counters = IngressCounters(build, threshold)
+    for command in commands:
+        if isinstance(command, Reset):
+            counters.reset()
+        elif isinstance(command, OverrangeClear):
+            # a clear in cycle c + 1 removes the frame of cycle c
+            counters.clear_overrange()
+        elif isinstance(command, Frame) and command.valid:
+            bits = (int(command.overrange) >> np.arange(build.lanes)) & 1
+            counters.update(True, command.codes, bits.astype(np.int64))
+    return counters
+
+
+def parity_channels(core, cycle, first):
+    channels = 0
+    edges = []
+    for when, mask in core.parity_masks:
+        if when >= first:
+            edges.append(when)
+            if when < cycle:
+                channels |= mask
+    return channels, 0 if near(cycle, edges) else FULL
+
+
+def commit_count(core, cycle, first, kind):
+    moments = [when for when, what in core.commit_log if what == kind and when >= first]
+    if near(cycle, moments):
+        return 0, 0
+    return sum(when < cycle for when in moments), FULL
+
+
+def snap_window(core, cycle, first):
+    """The half snapshot is complete at accumulation frame 2^(W-1) + 127 and the full one at solve
+    slot cycle 128, and the full one carries the window index of that cycle."""
+    full = half = False
+    index = 0
+    edges = []
+    for period in core.sequencer.periods:
+        if period.settle0 < first:
+            continue
+        half_copy = period.accum_first + period.frames // 2 + SNAP_COPY - 1
+        full_copy = period.solve_start + SNAP_COPY
+        edges += [half_copy, full_copy]
+        half |= half_copy < cycle
+        if full_copy < cycle:
+            full = True
+            index = (period.index + 1) & 0xFFFF
+    if near(cycle, edges):
+        return 0, 0
+    return int(full) << 31 | int(half) << 30 | index, FULL
+
+
+def spare_cmd_word(core, writes):
+    chan = 0
+    for access in writes:
+        if not access.refused():
+            chan = (access.data >> 8) & 0xF
+    return chan << 8 | int(core.requests.spare_commit) << 2, FULL
+
+
+def spare_status(core, cycle, build):
+    """SPARE_STATUS from the spare set's state. The solver's table program writes and verifies the
+    spare at a pace the model does not follow, so those fields are open until its bound has
+    passed."""
+    tables = core.tables
+    result = {VERIFY_WRITER: 1, VERIFY_PARITY: 2, VERIFY_MISMATCH: 3, VERIFY_MONOTONE: 4}.get(tables.result, 0)
+    word = (result << 8 | int(tables.verified) << 4 | tables.tag << 2 | int(tables.busy(cycle)) << 1
+            | int(core._spare_locked(cycle) or core._held_lock(cycle)))
+    mask = FULL
+    bound = table_bound(build.code_width) + build.verify_cycles
+    if any(start <= cycle <= start + bound for start, _, _ in core.table_programs):
+        mask &= ~0x71E
+    if near(cycle, core.lock_changes):
+        mask &= ~0x1
+    return word & mask, mask
 
 
 def verdict_count(core, cycle, invalid_only):
@@ -563,7 +783,40 @@ def refusing_core(build):
         apply_commands(cycle)
 
     core._apply_commands = apply
+    record_counts(core)
     return core
+
+
+def record_counts(core):
+    """Keeps what the event counters and PARITY count, since the model's own lists are trimmed at
+    decision points: the channels of every parity event, and the commits, table swaps and
+    rollbacks that each token carries."""
+    core.parity_masks = []
+    core.commit_log = []
+    carried = []
+    parity_seen = core.stream.parity
+
+    def parity(first, flags, channels):
+        before = len(core.parity_events)
+        parity_seen(first, flags, channels)
+        core.parity_masks += core.parity_events[before:]
+    core.stream.parity = parity
+
+    for name, kind in (("commit_coefficients", "commit"), ("commit_table", "table"), ("rollback", "rollback")):
+        method = getattr(core.coef, name)
+
+        def counted(*args, method=method, kind=kind, **kwargs):
+            carried.append(kind)
+            return method(*args, **kwargs)
+        setattr(core.coef, name, counted)
+
+    token = core._token
+
+    def counted_token(cycle, generation, software):
+        core.commit_log.extend((cycle, kind) for kind in carried)
+        carried.clear()
+        return token(cycle, generation, software)
+    core._token = counted_token
 
 
 def fifo_at(core, cycle):
@@ -600,7 +853,7 @@ def build_top_case(build, spec, warm_up=True):
     probe.run([command for command in first if not isinstance(command, TopAccess)])
     start = translator.cycle
     final = {}
-    readback(translator, probe, final, build)
+    readback(translator, probe, final, build, first)
     translator.idle_until(translator.timeline.free + DRAIN)
     commands = translator.finish()
 

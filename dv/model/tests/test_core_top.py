@@ -3,12 +3,13 @@ import pytest
 
 from sco_model.build import Build
 from sco_model.core_stimulus import Capture, ExcludeClear, HistRead, HistWrite, LogOverflowClear, LogPop
-from sco_model.core_top import (CMD, COEF_DATA, COEF_SEL, CONFIG_OFFSET, CTRL, EXCLUDE, FAULT, HIST_ADDR, HIST_CTRL,
-                                HIST_DATA,
-                                LOG_POP, LOG_STATUS, MAP_APPLY, MAP_SHADOW0, MAP_SHADOW1, SPARE_ADDR,
-                                SPARE_CMD, SPARE_RDATA, SPARE_WDATA, ApbTimeline, TopAccess,
-                                TopTranslator, build_top_case)
+from sco_model.core_top import (CMD, COEF_DATA, COEF_SEL, CONFIG_OFFSET, COUNT_FIRST, CTRL, EXCLUDE, FAULT,
+                                HIST_ADDR, HIST_CTRL, HIST_DATA, LOG_POP, LOG_STATUS, MAP_APPLY,
+                                MAP_SHADOW0, MAP_SHADOW1, PARITY, SNAP_LO, SNAP_WINDOW, SPARE_ADDR,
+                                SPARE_CMD, SPARE_RDATA, SPARE_STATUS, SPARE_WDATA, STATUS, STUCK,
+                                ApbTimeline, TopAccess, TopTranslator, build_top_case, unread_registers)
 from sco_model.generation import StimulusError
+from sco_model.regs import FULL, register_map
 from sco_model.stimulus import (CfgSet, Ctrl, FaultClear, Frame, Ready, Reset, ShadowWrite, SwReq,
                                 TableRead, TableVerify, TableWrite)
 from sco_model.tables import WRITER_APB, WRITER_SOLVER
@@ -209,3 +210,36 @@ def test_refused_request_ends_with_an_error(build):
     request.refused = True
     assert commit.refused() and commit.line(build).endswith(" 1")
     assert select.address == COEF_SEL and not select.refused()
+
+
+@pytest.mark.parametrize("shape", ["16,12", "4,10"])
+def test_readback_reads_every_register(shape):
+    build = Build.parse(shape)
+    spec = {"name": "short", "level": "core", "seed": 3,
+            "step": [{"do": "windows", "count": 1,
+                      "signal": {"kind": "tone", "frequency_mhz": 211.0, "level_dbfs": -1.0}}]}
+    case = build_top_case(build, spec, warm_up=False)
+    decision = case.core.windows[-1].period.decision
+    reads = {access.address for access in case.accesses if not access.write and access.start > decision}
+    left_out = set(unread_registers(build))
+    assert left_out == {SNAP_LO, SPARE_RDATA, HIST_DATA}
+    assert reads == set(register_map(build)) - left_out
+
+
+def test_readback_after_one_window(build):
+    spec = {"name": "short", "level": "core", "seed": 3,
+            "step": [{"do": "windows", "count": 1,
+                      "signal": {"kind": "tone", "frequency_mhz": 211.0, "level_dbfs": -1.0}}]}
+    case = build_top_case(build, spec, warm_up=False)
+    decision = case.core.windows[-1].period.decision
+    last = {}
+    for access in case.accesses:
+        if not access.write and access.start > decision:
+            last.setdefault(access.address, access.expected())
+    # the next period has started before the drain, so its window accumulates over the gap, and
+    # the snapshots are those of the first window
+    assert last[STATUS] == (3 << 8, FULL)
+    assert last[SNAP_WINDOW] == (3 << 30 | 1, FULL)
+    assert last[COUNT_FIRST] == (1, FULL)
+    assert last[SPARE_STATUS] == (0, FULL)
+    assert last[CMD] == (0, FULL) and last[STUCK] == (0, FULL) and last[PARITY] == (0, FULL)
