@@ -502,6 +502,16 @@ after reset is loaded before any access can change it.
    * - ``top_invariants_all``
      - exists, long
      - ``core_invariants`` through the register file
+   * - ``top_window_bypass``
+     - exists
+     - ``core_window_bypass`` through the register file: a window invalid
+       for ``CTRL.BYPASS_SKEW`` logs ``LOG_WINDOW_BYPASS`` once, with the
+       twin ``window_bypass_core`` on ``tb_core.sv``
+   * - ``top_snap_solve``
+     - exists
+     - ``core_snap_solve``: ``SNAP_LO`` reads from solve slot cycle 136,
+       held while the health and coefficient units read the new snapshot,
+       and the reads after every decision point
 
 Calibration tests
 ~~~~~~~~~~~~~~~~~
@@ -949,7 +959,8 @@ testbench, and the coverage run requires each to be hit at least once.
      - ``fault_log``
    * - every log code
      - health
-     - ``health_verdicts``, ``fault_log`` and the corner-case tests
+     - ``health_verdicts``, ``fault_log``, ``top_window_bypass`` and the
+       corner-case tests
    * - every reason of the window verdict, spread included
      - health
      - ``health_verdicts``, ``case2_tone400``
@@ -984,6 +995,9 @@ testbench, and the coverage run requires each to be hit at least once.
    * - ownership change with a solver write in flight
      - regs
      - ``ownership_abort``
+   * - software snapshot read held while a hardware reader has the port
+     - regs
+     - ``top_snap_solve``
 
 Coverage
 --------

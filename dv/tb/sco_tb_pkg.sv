@@ -983,8 +983,8 @@ package sco_tb_pkg;
           end else if (response.pready !== 1'b0) begin
             tally.fail($sformatf("%s pready %b", where(), response.pready));
             abort();
-          end else if (wait_cycles == APB_TIMEOUT) begin
-            tally.fail($sformatf("%s no pready after %0d cycles", where(), APB_TIMEOUT));
+          end else if (wait_cycles == max_wait + APB_TIMEOUT) begin
+            tally.fail($sformatf("%s no pready after %0d cycles", where(), wait_cycles));
             abort();
           end else begin
             wait_cycles++;

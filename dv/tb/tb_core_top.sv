@@ -10,7 +10,10 @@ module tb_core_top;
   import sco_tb_pkg::*;
   import sco_core_tb_pkg::*;
 
-  localparam int unsigned APB_WAIT_LIMIT = NUM_PAIRS + 10;
+  // a spare access waits up to 2^(N-1) + 10 cycles and a SNAP_LO read up to 4096
+  localparam int unsigned SNAP_WAIT_LIMIT = 4096;
+  localparam int unsigned APB_WAIT_LIMIT = NUM_PAIRS + 10 > SNAP_WAIT_LIMIT ? NUM_PAIRS + 10
+                                                                            : SNAP_WAIT_LIMIT;
 
   `include "sco_top_harness.svh"
   `include "sco_flip.svh"

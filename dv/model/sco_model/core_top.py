@@ -9,7 +9,7 @@ from .core import cfg_reset
 from .core_stimulus import Capture, ExcludeClear, HistRead, HistWrite, LogOverflowClear, LogPop
 from .datapath import IngressCounters
 from .generation import StimulusError
-from .period import PHASE_SOLVE
+from .period import PHASE_SOLVE, SOLVE_FRAMES
 from .pipeline import DRAIN
 from .plant import Multitone, Plant, dbfs_amplitude
 from .regs import CONFIG, FULL, register_map
@@ -73,6 +73,10 @@ SNAP_READ_WAITS = (3, 4096, 4)
 # full one at least 28 + 2 + 1024 + 128 cycles after it
 SNAP_HALF_SAFE = 600
 SNAP_FULL_SAFE = 1100
+# reads in the solve slot start after the full copy at solve slot cycle 128, while the health
+# unit and the coefficient unit still hold the port
+SNAP_SOLVE_READ = 136
+SNAP_SOLVE_READS = 4
 
 CMD_COMMIT = 1 << 0
 CMD_OVR_CLEAR = 1 << 3
@@ -166,6 +170,8 @@ class TopTranslator:
         self.fed = 0
         self.snap_points = set()
         self.snap_done = set()
+        self.solve_points = set()
+        self.solve_done = set()
         self.snap_values = {}
         self.snap_accesses = []
         self._registers_reset()
@@ -198,6 +204,10 @@ class TopTranslator:
             if decision in self.snap_points and decision not in self.snap_done:
                 self.snap_done.add(decision)
                 self._snap_reads(decision)
+            for point in self.solve_points - self.solve_done:
+                if self.cycle == point - SOLVE_FRAMES + 1 + SNAP_SOLVE_READ:
+                    self.solve_done.add(point)
+                    self._snap_reads(point, SNAP_SOLVE_READS)
             self.out += self.pending.pop(self.cycle, [])
             self.out.append(command)
             self.cycle += 1
@@ -351,11 +361,13 @@ class TopTranslator:
             effect = self.access(access, request, HIST_READ_WAITS[1])
         return effect
 
-    def _snap_reads(self, decision):
+    def _snap_reads(self, decision, count=None):
         # two entries of every slot in each snapshot, so that every stat is read in some slot
         channels = self.build.channels
         reads = [(1, slot, (slot + offset) % 7) for slot in range(channels) for offset in (0, 3)]
         reads += [(0, slot, (slot + offset) % 8) for slot in range(channels) for offset in (0, 4)]
+        if count is not None:
+            reads = reads[::len(reads) // count][:count]
         for half, slot, stat in reads:
             key = (decision, half, slot, stat)
             self.snap_sel = half << 12 | stat << 8 | slot
@@ -406,6 +418,12 @@ class TopCaseBuilder(CaseBuilder):
     def __init__(self, build, spec):
         super().__init__(build, spec)
         self.translator = TopTranslator(build)
+        self.solve_read_changes = []
+
+    # at the top level a snapshots step may also read in the solve slot of every period
+    def _step_snapshots(self, step):
+        self.solve_read_changes.append((self.cycle, bool(step.get("solve", False))))
+        super()._step_snapshots(step)
 
     def _step_cfg(self, step):
         self._core_only(step)
@@ -461,13 +479,17 @@ class TopCaseBuilder(CaseBuilder):
         self.signal = signal
 
     def feed(self):
-        self.translator.snap_points |= {point for point in self.decisions()
+        points = self.decisions()
+        self.translator.snap_points |= {point for point in points
                                         if self._snapshots_on(point)}
+        self.translator.solve_points |= {point for point in points
+                                         if self._snapshots_on(point)
+                                         and self._snapshots_on(point - SOLVE_FRAMES, self.solve_read_changes)}
         self.translator.feed_all(self.commands)
 
-    def _snapshots_on(self, cycle):
+    def _snapshots_on(self, cycle, changes=None):
         enabled = False
-        for when, value in self.snapshot_changes:
+        for when, value in self.snapshot_changes if changes is None else changes:
             if when <= cycle:
                 enabled = value
         return enabled
