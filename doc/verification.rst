@@ -412,10 +412,10 @@ Core scenarios at the top level
 Each calibration test on ``tb_core.sv`` has a twin on ``tb_core_top.sv``
 that runs the same scenario file on ``sco_top``, with every input of
 ``sco_core`` written through the APB and compared at the core's ports, and
-ends with a readback of the coefficient banks, the status, the counters and
-the fault log. A twin first runs one period with the reset configuration,
-because the configuration in effect after reset is loaded before any access
-can change it.
+ends with a readback, compared with the model, of every register that a read
+returns without side effects (see ``dv/tb/README.rst``). A twin first runs
+one period with the reset configuration, because the configuration in effect
+after reset is loaded before any access can change it.
 
 .. list-table::
    :header-rows: 1
@@ -547,6 +547,16 @@ can change it.
    * - ``top_invariants_all``
      - exists, long
      - ``core_invariants`` through the register file
+   * - ``top_window_bypass``
+     - exists
+     - ``core_window_bypass`` through the register file: a window invalid
+       for ``CTRL.BYPASS_SKEW`` logs ``LOG_WINDOW_BYPASS`` once, with the
+       twin ``window_bypass_core`` on ``tb_core.sv``
+   * - ``top_snap_solve``
+     - exists
+     - ``core_snap_solve``: ``SNAP_LO`` reads from solve slot cycle 136,
+       held while the health and coefficient units read the new snapshot,
+       and the reads after every decision point
 
 Calibration tests
 ~~~~~~~~~~~~~~~~~
@@ -1001,7 +1011,8 @@ testbench, and the coverage run requires each to be hit at least once.
      - ``fault_log``
    * - every log code
      - health
-     - ``health_verdicts``, ``fault_log`` and the corner-case tests
+     - ``health_verdicts``, ``fault_log``, ``top_window_bypass`` and the
+       corner-case tests
    * - every reason of the window verdict, spread included
      - health
      - ``health_verdicts``, ``case2_tone400``
@@ -1036,6 +1047,9 @@ testbench, and the coverage run requires each to be hit at least once.
    * - ownership change with a solver write in flight
      - regs
      - ``ownership_abort``
+   * - software snapshot read held while a hardware reader has the port
+     - regs
+     - ``top_snap_solve``
 
 Coverage
 --------
