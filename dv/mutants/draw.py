@@ -28,6 +28,7 @@ UNITS = {
     "coef": (["rtl/sco_coef*.sv"], 2, 2, "decision_rows"),
     "health": (["rtl/sco_health*.sv"], 2, 0, "stuck_faults"),
     "regs": (["rtl/sco_regs*.sv"], 1, 0, "top_regs"),
+    "tloop": (["rtl/sco_tloop.sv"], 1, 0, "table_eligibility"),
 }
 
 CONTROL_WORDS = re.compile(
@@ -131,12 +132,14 @@ def main():
         existing = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
     drawn = {row[1] for row in existing}
     rows = existing[:]
+    last = max((int(row[0][1:]) for row in existing), default=0)
     for unit in sys.argv[1:]:
         if unit in drawn:
             print(f"{unit}: already drawn, kept")
             continue
         for row in draw(unit):
-            rows.append([f"M{len(rows) + 1:02d}"] + row)
+            last += 1
+            rows.append([f"M{last:02d}"] + row)
     TABLE.write_text("\t".join(COLUMNS) + "\n" + "".join("\t".join(r) + "\n" for r in rows))
     print(f"{len(rows)} rows in {TABLE}")
 
