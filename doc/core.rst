@@ -244,7 +244,7 @@ Health
 
 The verdict is computed from the full snapshot and from the events seen at
 the tap during the period. The reasons that depend on the exclusion mask's
-changes (5) and on the dead-channel test (11 and 12) come with the exclusion
+changes (5) and on the dead candidates (10 to 12) come with the exclusion
 logic. A software token frame that reaches the tap after the verdict is done
 and before the decision point turns it into reason 2. The verdict in cycle
 *d* − 1 is final.

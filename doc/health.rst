@@ -14,8 +14,22 @@ Window verdict
 The verdict of a window is ready within 1024 cycles of the start of its solve
 slot. A window is valid when none of the reasons below holds. An invalid
 window never commits, and it does not serve as the check window of a pending
-commit. The reasons are taken in this order, and the first that holds is the
-window's reason.
+commit.
+
+The dead candidates D of the window are found first, from the slot
+variances, together with the pairs and triples that do not touch them:
+
+.. code-block:: text
+
+   v_max = max_{s ∈ I} v_s
+   D     = { s ∈ I : v_s · 2^DEAD_SHIFT < v_max }      dead candidates
+   R     = I \ D
+   P1D   = { s ∈ P1 : s − 1 ∉ D and s ∉ D }
+   P3D   = { s ∈ P3 : s − 2 ∉ D, s − 1 ∉ D and s ∉ D }
+
+D is empty when I is. When D is empty, P1D is P1 and P3D is P3. The reasons
+are then taken in this order, and the first that holds is the window's
+reason.
 
 .. list-table::
    :header-rows: 1
@@ -59,15 +73,16 @@ window's reason.
      - Σ\ :sub:`s ∈ I` v\ :sub:`s` < Λ and Σ\ :sub:`s ∈ I` m\ :sub:`s`\ ² ≥ Λ
    * - 10
      - out of band (``LOG_WINDOW_OUT_OF_BAND``)
-     - 256 · \|P1\| · Σ\ :sub:`s ∈ P3` ``STAT_DIFF2``\ :sub:`s` >
-       ``OOB_RATIO`` · \|P3\| · Σ\ :sub:`s ∈ P1` ``STAT_DIFF``\ :sub:`s`
+     - 256 · \|P1D\| · Σ\ :sub:`s ∈ P3D` ``STAT_DIFF2``\ :sub:`s` >
+       ``OOB_RATIO`` · \|P3D\| · Σ\ :sub:`s ∈ P1D` ``STAT_DIFF``\ :sub:`s`,
+       or D is not empty and P1D or P3D is empty
    * - 11
      - spread (``LOG_WINDOW_SPREAD``)
-     - a dead candidate exists and the other slots disagree (see
-       `Dead channels`_)
+     - D is not empty and the slots of R disagree (see `Dead channels`_)
    * - 12
      - exclusion (``LOG_WINDOW_EXCLUSION``)
-     - this verdict excludes a dead channel
+     - D is not empty and the slots of R agree. The verdict excludes the
+       channels of D
 
 For a single tone of angular frequency ω per sample the ratio of the
 second-difference energy to the adjacent-difference energy is
@@ -76,20 +91,33 @@ window with more energy above fs/6 than a single tone there. ``SILENT_LIMIT``
 is a variance in (1/16 LSB)², and Λ is the same limit in 2^−16 output LSB²
 summed over the included slots.
 
+A slot with almost no signal between live neighbors turns the difference of
+each pair that touches it into the neighbor's sample, and the second
+difference of the triple centered on it into y[m] + y[m − 2]. Under in-band
+traffic these pairs and triples read as energy above fs/6, so the
+out-of-band test is taken over the pairs and triples clear of every
+candidate, as it is for an excluded channel. An interferer above fs/6 puts
+the same share of its energy into the remaining pairs and triples, so it
+still makes the window out of band when a dead channel is present, and
+nothing is excluded. When every pair or every triple touches a candidate,
+the band cannot be judged and the window is out of band. This happens only
+when an exclusion would leave two channels excluded, for example with two
+candidates in the 4-way build, or with one candidate in the 4-way build and a
+channel already excluded.
+
+Reasons 6 to 9 are taken over I and ignore D. Silent or DC input leaves every
+variance near zero, so D can hold any slots, and such a window is still
+judged silent or DC because reasons 8 and 9 come first. Clipping and
+saturation likewise come before the dead test, so a clipped window excludes
+nothing.
+
 Dead channels
 ~~~~~~~~~~~~~
 
 A dead sub-ADC still produces codes, but its slot has far less power than
-the others. The test runs only when reasons 1 to 10 do not hold:
-
-.. code-block:: text
-
-   v_max = max_{s ∈ I} v_s
-   D     = { s ∈ I : v_s · 2^DEAD_SHIFT < v_max }      dead candidates
-   R     = I \ D
-
-When D is empty the window is valid. Otherwise the other slots agree when,
-for every *s* in R,
+the others. Its slot is a candidate in D, and the exclusion test runs only
+when reasons 1 to 10 do not hold. When D is empty the window is valid.
+Otherwise the slots of R agree when, for every *s* in R,
 
 .. code-block:: text
 
@@ -107,7 +135,30 @@ frequency, and the slot whose samples fall on the zero crossings has 38.5 dB
 less power than the largest. The phase drifts, so nine periods later (W = 16)
 the next slot takes its place, and a second exclusion would freeze a healthy
 converter. The other fifteen slots' powers differ by a factor of 29, far
-outside ``PLAUS_GAIN``, so these windows are invalid for spread instead.
+outside ``PLAUS_GAIN``, so these windows are invalid for spread instead. The
+pairs and triples clear of the quiet slot read the tone's ratio
+4 sin²(π/32) ≈ 0.04, so reason 10 does not hold first.
+
+A channel that is dead from reset is excluded by the verdict of the first
+window, in solve slot cycle 1023 of the first period, which is 2^W + 1025
+cycles after the first valid frame reaches the statistics tap (66,561 cycles
+at W = 16). A channel that dies later is excluded at the latest by the
+verdict of the first window whose accumulation phase starts after its first
+dead frame reaches the statistics tap, which is the second verdict after the
+death. With no gap at settle 0 this is at most 2^(W+1) + S + 1079 cycles
+after the first dead frame is presented at the converter port (136,247
+cycles at W = 16). The window that contains the death keeps part of the
+channel's power, so its verdict can be valid, invalid or an exclusion. Both bounds hold at the reset configuration when no
+reason from 1 to 10 holds for that window and the slots of R agree, as they
+do for in-band broadband traffic within the offset and gain ranges of the
+targets. A window that holds an interferer above fs/6 excludes nothing,
+and the bound then counts from the first frame after the interferer has
+gone.
+
+A dead slot between live ones sees a second difference of y[m] + y[m − 2] in
+the triple centered on it. Only a full-scale low-frequency tone brings that
+sum to 2^47, so it can saturate and make the window invalid for saturation
+(reason 6) until the level falls.
 
 Stuck channels
 ~~~~~~~~~~~~~~
@@ -153,6 +204,10 @@ For an excluded slot *x*:
    * - ``STAT_DIFF2`` (set P3)
      - *x*, *x* + 1, *x* + 2
      - out-of-band test, double-gap reference
+
+A dead candidate is left out of the out-of-band test of its own window in
+the same way (sets P1D and P3D), and of nothing else, since a window with a
+candidate never commits.
 
 The noise λ is one value for all slots, estimated from lags averaged over the
 slots that remain, so no slot next to an excluded one falls back to a
