@@ -575,7 +575,7 @@ LSB, gains in 2^−17, skews in Ts/65536 and variances in (1/16 LSB)^2.
      - 4
      - 6
      - a slot is a dead candidate below 2^−``DEAD_SHIFT`` of the largest slot
-       variance
+       variance, and 0 turns the dead test off
    * - ``METRIC_MARGIN``
      - 4
      - 3

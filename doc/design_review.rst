@@ -236,3 +236,113 @@ with its fix and the test or run that covers it.
        in the zero-mean step. The same case then converges to 0.02 ps RMS.
      - case6_stuck (a long run, model check; the RTL run was not made);
        test_double_link_through_datapath_correction in the model's tests
+   * - DR-19
+     - Channel 9 goes dead under the multitone of the targets (eight tones
+       from 137 MHz to 1663 MHz) at the reset ``OOB_RATIO``. The pairs and
+       triples that touch its slot carry the neighbors' whole signal in
+       ``STAT_DIFF`` and ``STAT_DIFF2``, so every window is out of band, the
+       dead test never runs, nothing is excluded, no fault is raised and the
+       loop never commits again.
+     - high
+     - The dead candidates are found from the slot variances before the
+       reasons that read slot sums. The out-of-band test is taken over the
+       pairs and triples clear of every candidate, saturation leaves out the
+       slots whose sums touch one, and clipping is counted over the slots
+       that remain. The exclusion comes within two verdicts of the death.
+     - dead_broadband and dead_broadband_converged, case2_tone400 and their
+       top-level twins
+   * - DR-20
+     - After convergence channel 5 dies between channels 4 and 6, both at
+       +4 ps with the others at −4 ps. Until it is excluded its samples are
+       not filled, so the skew correction of each neighbor reads them, and
+       channel 6 falls to 0.75 of the largest slot power. The agreement
+       limit is 0.875, so every window is invalid for spread. On the
+       alternating edge pattern of the targets a neighbor reads 0.85 in
+       every build.
+     - high
+     - The candidates' neighbors are compared in power alone with the
+       largest power of the other slots, within twice ``PLAUS_GAIN`` in both
+       directions, and their means are not compared. Converged skews within
+       ±8 ps move a neighbor's power by up to 20 %.
+     - dead_broadband_converged
+   * - DR-21
+     - A dead sub-ADC sits near a rail with its low bits toggling, so the
+       stuck test does not fire. ``STAT_DIFF2`` of the slot after it reaches
+       2^47 and saturates, and every window is invalid for saturation. If
+       the sub-ADC also raises over-range, its slot alone is 256 times the
+       clipping limit.
+     - high
+     - Saturation leaves out the slots whose sums touch a candidate, and
+       clipping is counted over the slots that are not candidates.
+     - dead_tone400 (its third part, a dead slot between two slots near the
+       peaks of a tone at 400 MHz)
+   * - DR-22
+     - In the 4-way build the pruned out-of-band test keeps two pairs and
+       one triple. A tone at a multiple of fs/8 is then judged from its
+       local phase, so an interferer at 3.2 GHz passes for half its phases
+       and lets a dead channel be excluded, and an in-band tone at 1.6 GHz
+       reads out of band.
+     - low
+     - None. The candidate's window cannot see the interferer with the
+       sums it has left, and excluding a dead channel under it is the
+       outcome the requirement asks for. The limit is stated in the
+       specification. After the exclusion the next windows are judged as
+       before.
+     - not covered by a test
+   * - DR-23
+     - Gaussian traffic at W = 10 with channel 5 dead from power-up. The slot
+       powers scatter by about 4 % and the slot means by about 13 LSB, so
+       the other slots disagree in most windows, nothing commits, and the
+       dead channel is never excluded.
+     - medium
+     - None in the design. The exclusion bound is stated for the reset
+       window (W = 16), and the specification states that below W = 14 the
+       exclusion of a dead channel under random traffic can come late or
+       not at all.
+     - not covered by a test
+   * - DR-24
+     - Channel 5 passes its signal at a gain of 0.13 to 0.3. It is not a
+       dead candidate (below 1/64 of the largest power), and its pairs and
+       triples read out of band, so every window is invalid for out-of-band
+       energy, nothing is excluded and no fault is raised.
+     - medium
+     - None. A looser threshold for the pruned sets would let an interferer
+       whose aliases quiet a few slots pass as valid, and a lower
+       ``DEAD_SHIFT`` would make the windows of tones near k·fs/(2M)
+       invalid. The gain range is stated in the specification.
+     - not covered by a test
+   * - DR-25
+     - In the 4-way build a second dead channel, or a dead channel next to
+       an excluded one, leaves no pair or no triple clear of the candidates.
+       Every window was taken as out of band, naming no channel, and no
+       fault was raised.
+     - medium
+     - The window is invalid for spread with the channel of the lowest
+       candidate. No fault is raised, because a tone at a multiple of fs/8
+       can make a healthy slot a candidate in the same way.
+     - fault_arith (the 4-way build with channels excluded one after
+       another)
+   * - DR-26
+     - ``DEAD_SHIFT`` = 0 makes every slot but the largest a candidate,
+       so every window is out of band (formerly every channel but one was
+       excluded).
+     - low
+     - ``DEAD_SHIFT`` = 0 turns the dead test off, so D is empty.
+     - not covered by a test
+   * - DR-27
+     - Reasons 5 and 12 share ``LOG_WINDOW_EXCLUSION``. A window invalid
+       for an exclusion by software followed by one that excludes a dead
+       channel writes one entry or two depending on whether reasons or log
+       codes are compared.
+     - low
+     - Window entries compare log codes.
+     - dead_exclusion
+   * - DR-28
+     - In the 4-way build channels 0 and 1 are excluded and the exclusion
+       fault is cleared by software, so I = {2, 3}, P1 holds one pair and P3
+       none. The out-of-band inequality reads 0 > 0, and an interferer at
+       3.1 GHz passes as valid.
+     - low
+     - None. The case needs software to resume calibration with half of a
+       4-way converter excluded, after the fault that reports it.
+     - not covered by a test

@@ -496,9 +496,9 @@ would not. The solver raises the arithmetic fault when an iterative divide is
 started with a divisor of zero or less, when an ``isqrt`` operand is negative,
 or when a result does not fit the width of its scratch word. The proposal of
 that window is dropped. Legal data reaches only one of these cases: when the
-dead test and the stuck test exclude the last two included channels at one
-edge (each counts the other's channel as still included), every slot is
-excluded, and once the exclusion fault is cleared the window program divides
+dead test excludes one channel and the stuck test every other included
+channel at one edge (each counts the others as still included), every slot
+is excluded, and once the exclusion fault is cleared the window program divides
 by an included count M_I of zero. The arithmetic fault then freezes the loop
 again, which is the intended outcome for a block with no usable channel
 (``fault_arith``).

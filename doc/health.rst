@@ -17,19 +17,20 @@ window never commits, and it does not serve as the check window of a pending
 commit.
 
 The dead candidates D of the window are found first, from the slot
-variances, together with the pairs and triples that do not touch them:
+variances, together with the slots and pairs whose sums do not touch them:
 
 .. code-block:: text
 
    v_max = max_{s ∈ I} v_s
    D     = { s ∈ I : v_s · 2^DEAD_SHIFT < v_max }      dead candidates
    R     = I \ D
+   T     = { s ∈ I : s, s − 1 or s − 2 in D }          sums touch a candidate
    P1D   = { s ∈ P1 : s − 1 ∉ D and s ∉ D }
-   P3D   = { s ∈ P3 : s − 2 ∉ D, s − 1 ∉ D and s ∉ D }
+   P3D   = P3 \ T
 
-D is empty when I is. When D is empty, P1D is P1 and P3D is P3. The reasons
-are then taken in this order, and the first that holds is the window's
-reason.
+D is empty when I is empty or ``DEAD_SHIFT`` is 0, and T is then empty and
+P1D and P3D are P1 and P3. The reasons are taken in this order, and the
+first that holds is the window's reason.
 
 .. list-table::
    :header-rows: 1
@@ -58,12 +59,12 @@ reason.
      - the exclusion mask changed between settle 0 and the verdict
    * - 6
      - saturation (``LOG_WINDOW_SATURATION``)
-     - a sum of an included slot saturated during the window (bit 2 of
+     - a sum of a slot of I outside T saturated during the window (bit 2 of
        ``STAT_FLAGS``)
    * - 7
      - clipping (``LOG_WINDOW_CLIP``)
-     - Σ\ :sub:`s ∈ I` ``STAT_OVERRANGE``\ :sub:`s` >
-       (M\ :sub:`I` · P · 2^W) >> ``CLIP_SHIFT``
+     - Σ\ :sub:`s ∈ R` ``STAT_OVERRANGE``\ :sub:`s` >
+       (\|R\| · P · 2^W) >> ``CLIP_SHIFT``
    * - 8
      - silent (``LOG_WINDOW_SILENT``)
      - Σ\ :sub:`s ∈ I` v\ :sub:`s` < Λ and Σ\ :sub:`s ∈ I` m\ :sub:`s`\ ² < Λ,
@@ -74,15 +75,15 @@ reason.
    * - 10
      - out of band (``LOG_WINDOW_OUT_OF_BAND``)
      - 256 · \|P1D\| · Σ\ :sub:`s ∈ P3D` ``STAT_DIFF2``\ :sub:`s` >
-       ``OOB_RATIO`` · \|P3D\| · Σ\ :sub:`s ∈ P1D` ``STAT_DIFF``\ :sub:`s`,
-       or D is not empty and P1D or P3D is empty
+       ``OOB_RATIO`` · \|P3D\| · Σ\ :sub:`s ∈ P1D` ``STAT_DIFF``\ :sub:`s`
    * - 11
      - spread (``LOG_WINDOW_SPREAD``)
-     - D is not empty and the slots of R disagree (see `Dead channels`_)
+     - D is not empty, and P1D or P3D is empty or the slots of R disagree
+       (see `Dead channels`_)
    * - 12
      - exclusion (``LOG_WINDOW_EXCLUSION``)
-     - D is not empty and the slots of R agree. The verdict excludes the
-       channels of D
+     - D is not empty, P1D and P3D are not empty and the slots of R agree.
+       The verdict excludes the channels of D
 
 For a single tone of angular frequency ω per sample the ratio of the
 second-difference energy to the adjacent-difference energy is
@@ -96,20 +97,30 @@ each pair that touches it into the neighbor's sample, and the second
 difference of the triple centered on it into y[m] + y[m − 2]. Under in-band
 traffic these pairs and triples read as energy above fs/6, so the
 out-of-band test is taken over the pairs and triples clear of every
-candidate, as it is for an excluded channel. An interferer above fs/6 puts
-the same share of its energy into the remaining pairs and triples, so it
-still makes the window out of band when a dead channel is present, and
-nothing is excluded. When every pair or every triple touches a candidate,
-the band cannot be judged and the window is out of band. This happens only
-when an exclusion would leave two channels excluded, for example with two
-candidates in the 4-way build, or with one candidate in the 4-way build and a
-channel already excluded.
+candidate, as it is for an excluded channel. In the 8-way and 16-way builds
+an interferer above fs/6 puts nearly the same share of its energy into the
+remaining pairs and triples, so it still makes the window out of band when a
+dead channel is present, and nothing is excluded. When every pair or every
+triple touches a candidate the band cannot be judged, the inequality reads
+0 > 0, and the window is invalid for spread with the channel of the lowest
+candidate. This happens only when an exclusion would leave two or more
+channels excluded, for example with two candidates in the 4-way build, or
+with one candidate in the 4-way build and a channel already excluded. No
+fault is raised for it, since a healthy slot can be a candidate under a
+tone.
 
-Reasons 6 to 9 are taken over I and ignore D. Silent or DC input leaves every
-variance near zero, so D can hold any slots, and such a window is still
-judged silent or DC because reasons 8 and 9 come first. Clipping and
-saturation likewise come before the dead test, so a clipped window excludes
-nothing.
+A dead slot at a level far from mid-scale can saturate the sums that touch
+it and adds its own over-range counts, so saturation leaves out the slots of
+T and clipping is counted over R. Silent and DC are taken over I. Silent or
+DC input leaves every variance near zero, so D can hold any slots, and such
+a window is still judged silent or DC because reasons 8 and 9 come before
+the dead test. A clipped window excludes nothing.
+
+In the 4-way build P1D holds two pairs and P3D one triple, so a tone at a
+multiple of fs/8 is judged from the phase of its fixed sample pattern in
+those slots alone. With a candidate present, an interferer there can pass
+the test and an in-band tone there can fail it. Once the channel is
+excluded, the next windows are judged on I as before.
 
 Dead channels
 ~~~~~~~~~~~~~
@@ -117,12 +128,35 @@ Dead channels
 A dead sub-ADC still produces codes, but its slot has far less power than
 the others. Its slot is a candidate in D, and the exclusion test runs only
 when reasons 1 to 10 do not hold. When D is empty the window is valid.
-Otherwise the slots of R agree when, for every *s* in R,
+Otherwise the neighbors of the candidates are set apart:
 
 .. code-block:: text
 
-   (v_max − v_s) · 2^16 ≤ PLAUS_GAIN · v_max
-   | |R| · m_s − Σ_{j ∈ R} m_j | ≤ |R| · PLAUS_OFFSET · 2^(20 − N)
+   N     = { s ∈ R : s − 1 ∈ D or s + 1 ∈ D }      neighbors
+   Q     = R \ N
+   v_ref = max_{s ∈ Q} v_s
+
+The slots of R agree when Q is not empty, when for every *s* in Q
+
+.. code-block:: text
+
+   (v_ref − v_s) · 2^16 ≤ PLAUS_GAIN · v_ref
+   | |Q| · m_s − Σ_{j ∈ Q} m_j | ≤ |Q| · PLAUS_OFFSET · 2^(20 − N)
+
+and when for every *s* in N
+
+.. code-block:: text
+
+   |v_s − v_ref| · 2^16 ≤ 2 · PLAUS_GAIN · v_ref
+
+A candidate is not filled before it is excluded, so the skew correction of
+each neighbor reads the dead samples in place of the signal. That moves the
+neighbor's power by about 2 h\ :sub:`1` τ ρ\ :sub:`1` of itself, where τ is
+its skew in sample periods, h\ :sub:`1` = 0.924 the first tap of the
+differentiator and ρ\ :sub:`1` the lag-1 correlation of the traffic, and its
+mean by h\ :sub:`1` τ times the dead level. Converged skews within ±8 ps
+move it by up to 20 %, so the neighbors are held to twice the power limit in
+both directions and their means are not compared.
 
 If they agree, the channel of every slot in D is excluded, each logs
 ``LOG_EXCLUDE_DEAD`` with its channel, and the window is invalid with reason
@@ -134,7 +168,7 @@ The agreement test keeps a legal tone from excluding a healthy channel. A
 frequency, and the slot whose samples fall on the zero crossings has 38.5 dB
 less power than the largest. The phase drifts, so nine periods later (W = 16)
 the next slot takes its place, and a second exclusion would freeze a healthy
-converter. The other fifteen slots' powers differ by a factor of 29, far
+converter. The powers of the slots in Q differ by a factor of 29, far
 outside ``PLAUS_GAIN``, so these windows are invalid for spread instead. The
 pairs and triples clear of the quiet slot read the tone's ratio
 4 sin²(π/32) ≈ 0.04, so reason 10 does not hold first.
@@ -148,17 +182,23 @@ dead frame reaches the statistics tap, which is the second verdict after the
 death. With no gap at settle 0 this is at most 2^(W+1) + S + 1079 cycles
 after the first dead frame is presented at the converter port (136,247
 cycles at W = 16). The window that contains the death keeps part of the
-channel's power, so its verdict can be valid, invalid or an exclusion. Both bounds hold at the reset configuration when no
-reason from 1 to 10 holds for that window and the slots of R agree, as they
-do for in-band broadband traffic within the offset and gain ranges of the
-targets. A window that holds an interferer above fs/6 excludes nothing,
+channel's power, so its verdict can be valid, invalid or an exclusion.
+Both bounds hold at the reset configuration for in-band broadband traffic
+with the offset, gain and skew ranges of the targets, at any output level of
+the dead channel, from power-up and after convergence, when no reason from
+1 to 5 holds. A window that holds an interferer above fs/6 excludes nothing,
 and the bound then counts from the first frame after the interferer has
-gone.
+gone. Below W = 14 the window estimates of Gaussian traffic scatter by more
+than the agreement limits, so the exclusion can come later or not at all. A
+multitone of a few tones is not affected.
 
-A dead slot between live ones sees a second difference of y[m] + y[m − 2] in
-the triple centered on it. Only a full-scale low-frequency tone brings that
-sum to 2^47, so it can saturate and make the window invalid for saturation
-(reason 6) until the level falls.
+A channel whose slot power is above 2^−``DEAD_SHIFT`` of v\ :sub:`max` but
+low enough for its pairs and triples to read as out of band is not a
+candidate, and every window is invalid for out-of-band energy while it
+lasts. Under the multitone of the targets this spans channel gains from
+about 0.125 to 0.3 in the 16-way build and to 0.6 in the 4-way build.
+Nothing is excluded and no fault is raised. A channel with a higher gain is
+corrected until the gain bound fault.
 
 Stuck channels
 ~~~~~~~~~~~~~~
@@ -205,9 +245,9 @@ For an excluded slot *x*:
      - *x*, *x* + 1, *x* + 2
      - out-of-band test, double-gap reference
 
-A dead candidate is left out of the out-of-band test of its own window in
-the same way (sets P1D and P3D), and of nothing else, since a window with a
-candidate never commits.
+A dead candidate is left out of the saturation, clipping and out-of-band
+tests of its own window in the same way (sets T, R, P1D and P3D), and of
+nothing else, since a window with a candidate never commits.
 
 The noise λ is one value for all slots, estimated from lags averaged over the
 slots that remain, so no slot next to an excluded one falls back to a
@@ -348,8 +388,8 @@ it. Reset empties the log.
      - Entries
    * - invalid window
      - ``LOG_WINDOW_*``
-     - one when the window's reason differs from the previous window's
-       verdict, a valid window counting as a verdict. Channel field: the
+     - one when the window's log code differs from that of the previous
+       window's verdict, a valid window counting as a verdict of its own. Channel field: the
        lowest channel with a parity error for parity, the channel of the
        lowest dead candidate for spread, 0 otherwise
    * - exclusion
