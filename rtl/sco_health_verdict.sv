@@ -39,7 +39,9 @@ module sco_health_verdict
   localparam int unsigned LAMBDA_W = SLOTS_W + $bits(cfg_i.silent_limit) + LAMBDA_SHIFT;
   localparam int unsigned CLIP_W = SLOTS_W + LOG2_P + WINDOW_LOG2_MAX;
   localparam int unsigned TAIL_FRAMES = 2;
-  localparam int unsigned READS_PER_SLOT = 6;
+  localparam int unsigned MOMENT_LAST_STEP = 2;
+  localparam int unsigned LATE_FIRST_STEP = 3;
+  localparam int unsigned LATE_LAST_STEP = 5;
   localparam int unsigned READ_STEP_W = 3;
   localparam int unsigned MEAN_STAGES = 4;
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
@@ -48,14 +50,16 @@ module sco_health_verdict
   typedef logic signed [ROUND_W-1:0] round_t;
   typedef logic [SLOTS_W-1:0] slots_t;
 
-  typedef enum logic [2:0] {
-    STATE_IDLE    = 3'd0,
-    STATE_READ    = 3'd1,
-    STATE_PRODUCT = 3'd2,
-    STATE_DEAD    = 3'd3,
-    STATE_JUDGE   = 3'd4,
-    STATE_HELD    = 3'd5,
-    STATE_DONE    = 3'd6
+  typedef enum logic [3:0] {
+    STATE_IDLE      = 4'd0,
+    STATE_READ      = 4'd1,
+    STATE_SCAN      = 4'd2,
+    STATE_READ_DIFF = 4'd3,
+    STATE_PRODUCT   = 4'd4,
+    STATE_DEAD      = 4'd5,
+    STATE_JUDGE     = 4'd6,
+    STATE_HELD      = 4'd7,
+    STATE_DONE      = 4'd8
   } state_e;
 
   typedef struct packed {
@@ -73,8 +77,8 @@ module sco_health_verdict
   function automatic stat_e read_stat(logic [READ_STEP_W-1:0] step);
     case (step)
       3'd0:    return STAT_SUM;
-      3'd1:    return STAT_SQUARE;
-      3'd2:    return STAT_FLAGS;
+      3'd1:    return STAT_FLAGS;
+      3'd2:    return STAT_SQUARE;
       3'd3:    return STAT_OVERRANGE;
       3'd4:    return STAT_DIFF;
       default: return STAT_DIFF2;
@@ -145,16 +149,12 @@ module sco_health_verdict
   logic   [NUM_CHANNELS-1:0] pair_q;
   logic   [NUM_CHANNELS-1:0] triple_q;
   slots_t                    included_count_q;
-  slots_t                    pair_count_q;
-  slots_t                    triple_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_q           <= '0;
       triple_q         <= '0;
       included_count_q <= '0;
-      pair_count_q     <= '0;
-      triple_count_q   <= '0;
     end else begin
       for (int s = 0; s < NUM_CHANNELS; s++) begin
         pair_q[s] <= included_i[s] && included_i[(s+NUM_CHANNELS-1)%NUM_CHANNELS];
@@ -162,8 +162,39 @@ module sco_health_verdict
             && included_i[(s+NUM_CHANNELS-2)%NUM_CHANNELS];
       end
       included_count_q <= slots_t'($countones(included_i));
-      pair_count_q     <= slots_t'($countones(pair_q));
-      triple_count_q   <= slots_t'($countones(triple_q));
+    end
+  end
+
+  // pairs and triples clear of the dead candidates
+  logic   [NUM_CHANNELS-1:0] dead_slot;
+  logic   [NUM_CHANNELS-1:0] pair_touched;
+  logic   [NUM_CHANNELS-1:0] triple_touched;
+  logic   [NUM_CHANNELS-1:0] clear_pair_q;
+  logic   [NUM_CHANNELS-1:0] clear_triple_q;
+  slots_t                    clear_pair_count_q;
+  slots_t                    clear_triple_count_q;
+  slots_t                    rest_count_q;
+
+  always_comb begin
+    for (int s = 0; s < NUM_CHANNELS; s++) begin
+      pair_touched[s]   = dead_slot[s] || dead_slot[(s+NUM_CHANNELS-1)%NUM_CHANNELS];
+      triple_touched[s] = pair_touched[s] || dead_slot[(s+NUM_CHANNELS-2)%NUM_CHANNELS];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_pair_q         <= '0;
+      clear_triple_q       <= '0;
+      clear_pair_count_q   <= '0;
+      clear_triple_count_q <= '0;
+      rest_count_q         <= '0;
+    end else begin
+      clear_pair_q         <= pair_q & ~pair_touched;
+      clear_triple_q       <= triple_q & ~triple_touched;
+      clear_pair_count_q   <= slots_t'($countones(clear_pair_q));
+      clear_triple_count_q <= slots_t'($countones(clear_triple_q));
+      rest_count_q         <= slots_t'($countones(included_i & ~dead_slot));
     end
   end
 
@@ -178,6 +209,11 @@ module sco_health_verdict
   logic                              granted;
   read_tag_t [SNAP_READ_LATENCY-1:0] tag_q;
   logic      [           STEP_W-1:0] product_step_q;
+  logic                              reads_drained;
+  logic                              last_step;
+  logic                              scan_load;
+  logic                              diff_load;
+  logic                              dead_scanned;
   logic                              dead_done;
   logic                              present;
   logic                              present_q;
@@ -190,16 +226,22 @@ module sco_health_verdict
   assign present = period_i.phase == PHASE_SOLVE
       && period_i.count == COUNT_FRAME_W'(VERDICT_BUDGET - 2);
 
+  assign reads_drained = issued_q && !busy;
+
+  // The slot moments are read first, so the dead candidates are known before the over-range and
+  // difference sums that leave them out are added.
   always_comb begin
     state_d = state_q;
     case (state_q)
-      STATE_IDLE:    if (start) state_d = STATE_READ;
-      STATE_READ:    if (issued_q && !busy) state_d = STATE_PRODUCT;
-      STATE_PRODUCT: if (product_step_q == STEP_W'(PRODUCT_CYCLES - 1)) state_d = STATE_DEAD;
-      STATE_DEAD:    if (dead_done) state_d = STATE_JUDGE;
-      STATE_JUDGE:   state_d = STATE_HELD;
-      STATE_HELD:    if (present) state_d = STATE_DONE;
-      default:       ;
+      STATE_IDLE:      if (start) state_d = STATE_READ;
+      STATE_READ:      if (reads_drained) state_d = STATE_SCAN;
+      STATE_SCAN:      if (dead_scanned) state_d = STATE_READ_DIFF;
+      STATE_READ_DIFF: if (reads_drained) state_d = STATE_PRODUCT;
+      STATE_PRODUCT:   if (product_step_q == STEP_W'(PRODUCT_CYCLES - 1)) state_d = STATE_DEAD;
+      STATE_DEAD:      if (dead_done) state_d = STATE_JUDGE;
+      STATE_JUDGE:     state_d = STATE_HELD;
+      STATE_HELD:      if (present) state_d = STATE_DONE;
+      default:         ;
     endcase
     if (period_i.decision) begin
       state_d = STATE_IDLE;
@@ -216,12 +258,18 @@ module sco_health_verdict
     end
   end
 
-  // snapshot reads, six sums per slot in slot order
-  assign snap_req_o.valid = state_q == STATE_READ && !issued_q;
-  assign snap_req_o.snap  = SNAP_FULL;
-  assign snap_req_o.slot  = read_slot_q;
-  assign snap_req_o.stat  = read_stat(read_step_q);
-  assign granted          = snap_req_o.valid && snap_gnt_i;
+  // snapshot reads in slot order, the moment sums and flags first and then the sums that are
+  // judged without the dead candidates
+  assign scan_load = state_q == STATE_READ && state_d == STATE_SCAN;
+  assign diff_load = state_q == STATE_SCAN && state_d == STATE_READ_DIFF;
+  assign last_step        = state_q == STATE_READ
+      ? read_step_q == READ_STEP_W'(MOMENT_LAST_STEP)
+      : read_step_q == READ_STEP_W'(LATE_LAST_STEP);
+  assign snap_req_o.valid = (state_q == STATE_READ || state_q == STATE_READ_DIFF) && !issued_q;
+  assign snap_req_o.snap = SNAP_FULL;
+  assign snap_req_o.slot = read_slot_q;
+  assign snap_req_o.stat = read_stat(read_step_q);
+  assign granted = snap_req_o.valid && snap_gnt_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,9 +280,13 @@ module sco_health_verdict
       read_slot_q <= '0;
       read_step_q <= '0;
       issued_q    <= 1'b0;
+    end else if (diff_load) begin
+      read_slot_q <= '0;
+      read_step_q <= READ_STEP_W'(LATE_FIRST_STEP);
+      issued_q    <= 1'b0;
     end else if (granted) begin
-      if (read_step_q == READ_STEP_W'(READS_PER_SLOT - 1)) begin
-        read_step_q <= '0;
+      if (last_step) begin
+        read_step_q <= state_q == STATE_READ ? '0 : READ_STEP_W'(LATE_FIRST_STEP);
         if (read_slot_q == chan_t'(NUM_CHANNELS - 1)) begin
           issued_q <= 1'b1;
         end else begin
@@ -258,27 +310,37 @@ module sco_health_verdict
   end
 
   // responses
-  read_tag_t                response;
-  logic signed [STAT_W-1:0] data;
-  logic                     response_included;
-  logic                     sat_q;
-  acc_t                     overrange_sum;
-  acc_t                     diff_sum;
-  acc_t                     diff2_sum;
-  logic        [       4:0] sum_busy;
+  read_tag_t                      response;
+  logic signed [      STAT_W-1:0] data;
+  logic                           response_included;
+  logic        [NUM_CHANNELS-1:0] saturated_q;
+  acc_t                           overrange_sum;
+  acc_t                           diff_sum;
+  acc_t                           diff2_sum;
+  logic                           late_stat;
+  logic                           overrange_add;
+  logic                           diff_add;
+  logic                           diff2_add;
+  logic        [             4:0] sum_busy;
 
-  assign response          = tag_q[SNAP_READ_LATENCY-1];
-  assign data              = snap_rsp_i.data;
+  assign response = tag_q[SNAP_READ_LATENCY-1];
+  assign data = snap_rsp_i.data;
   assign response_included = included_i[response.slot];
+  assign late_stat = response.stat == STAT_OVERRANGE || response.stat == STAT_DIFF
+      || response.stat == STAT_DIFF2;
+  assign overrange_add = response.valid && response.stat == STAT_OVERRANGE && response_included
+      && !dead_slot[response.slot];
+  assign diff_add = response.valid && response.stat == STAT_DIFF && clear_pair_q[response.slot];
+  assign diff2_add = response.valid && response.stat == STAT_DIFF2 && clear_triple_q[response.slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sat_q <= 1'b0;
+      saturated_q <= '0;
     end else if (start) begin
-      sat_q <= 1'b0;
+      saturated_q <= '0;
     end else if (response.valid && response.stat == STAT_FLAGS && response_included
                  && data[FLAG_SATURATED]) begin
-      sat_q <= 1'b1;
+      saturated_q[response.slot] <= 1'b1;
     end
   end
 
@@ -289,7 +351,7 @@ module sco_health_verdict
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .clear_i (start),
-      .add_i   (response.valid && response.stat == STAT_OVERRANGE && response_included),
+      .add_i   (overrange_add),
       .addend_i(acc_t'(data)),
       .sum_o   (overrange_sum),
       .busy_o  (sum_busy[0])
@@ -302,7 +364,7 @@ module sco_health_verdict
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .clear_i (start),
-      .add_i   (response.valid && response.stat == STAT_DIFF && pair_q[response.slot]),
+      .add_i   (diff_add),
       .addend_i(acc_t'(data)),
       .sum_o   (diff_sum),
       .busy_o  (sum_busy[1])
@@ -315,13 +377,15 @@ module sco_health_verdict
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .clear_i (start),
-      .add_i   (response.valid && response.stat == STAT_DIFF2 && triple_q[response.slot]),
+      .add_i   (diff2_add),
       .addend_i(acc_t'(data)),
       .sum_o   (diff2_sum),
       .busy_o  (sum_busy[2])
   );
 
   // slot mean and its square
+  // The square sum is read two cycles after the mean sum, so with three reads per slot it meets
+  // the mean of its own slot as the pair of the previous slot leaves.
   // The square of the 24-bit magnitude is taken as three 12 by 12 products, so no stage holds a
   // multiply wider than the 16 by 16 budget.
   slot_tag_t   [  MEAN_STAGES-1:0] mean_tag_q;
@@ -496,14 +560,14 @@ module sco_health_verdict
   logic               product_load;
   logic               above_band;
 
-  assign product_load = state_q == STATE_READ && state_d == STATE_PRODUCT;
+  assign product_load = state_q == STATE_READ_DIFF && state_d == STATE_PRODUCT;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ratio_q        <= '0;
       product_step_q <= '0;
     end else begin
-      ratio_q <= RATIO_W'(cfg_i.oob_ratio * triple_count_q);
+      ratio_q <= RATIO_W'(cfg_i.oob_ratio * clear_triple_count_q);
       if (product_load) begin
         product_step_q <= '0;
       end else if (state_q == STATE_PRODUCT) begin
@@ -520,7 +584,7 @@ module sco_health_verdict
       .rst_ni      (rst_ni),
       .load_i      (product_load),
       .step_i      (state_q == STATE_PRODUCT),
-      .pair_count_i(RATIO_W'(pair_count_q)),
+      .pair_count_i(RATIO_W'(clear_pair_count_q)),
       .ratio_i     (ratio_q),
       .diff_sum_i  (diff_sum),
       .diff2_sum_i (diff2_sum),
@@ -528,9 +592,8 @@ module sco_health_verdict
   );
 
   // dead channel test on the slot variances and means
-  logic [NUM_CHANNELS-1:0] dead_slot;
-  logic                    dead_candidate;
-  logic                    dead_agree;
+  logic dead_candidate;
+  logic dead_agree;
 
   sco_health_dead #(
       .MEAN_W(MEAN_W)
@@ -546,7 +609,8 @@ module sco_health_verdict
       .slot_included_i(variance_included_q),
       .variance_i     (variance_floor),
       .mean_i         (variance_mean_q),
-      .test_i         (product_load),
+      .test_i         (scan_load),
+      .scanned_o      (dead_scanned),
       .done_o         (dead_done),
       .candidate_o    (dead_candidate),
       .agree_o        (dead_agree),
@@ -562,7 +626,7 @@ module sco_health_verdict
       clip_limit_q <= '0;
       lambda_q     <= '0;
     end else begin
-      clip_limit_q <= (CLIP_W'(included_count_q) << (6'(LOG2_P) + 6'(period_i.window_log2)))
+      clip_limit_q <= (CLIP_W'(rest_count_q) << (6'(LOG2_P) + 6'(period_i.window_log2)))
           >> cfg_i.clip_shift;
       lambda_q <= LAMBDA_W'(included_count_q * cfg_i.silent_limit) << LAMBDA_SHIFT;
     end
@@ -575,8 +639,12 @@ module sco_health_verdict
   logic dc_q;
   logic band_q;
   logic low_variance;
+  logic unjudged;
 
   assign low_variance = variance_sum < ACC_W'(lambda_q);
+
+  // with no pair or no triple clear of the candidates the band cannot be judged
+  assign unjudged = dead_candidate && (clear_pair_count_q == '0 || clear_triple_count_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -592,7 +660,7 @@ module sco_health_verdict
       dc_q       <= 1'b0;
       band_q     <= 1'b0;
     end else if (state_q == STATE_JUDGE) begin
-      sat_done_q <= sat_q;
+      sat_done_q <= (saturated_q & ~triple_touched) != '0;
       clip_q     <= overrange_sum > acc_t'(clip_limit_q);
       silent_q   <= low_variance && mean_square_sum < ACC_W'(lambda_q);
       dc_q       <= low_variance && mean_square_sum >= ACC_W'(lambda_q);
@@ -639,8 +707,8 @@ module sco_health_verdict
         spread_q     <= 1'b0;
         dead_found_q <= 1'b0;
       end else if (state_q == STATE_JUDGE) begin
-        spread_q     <= dead_candidate && !dead_agree;
-        dead_found_q <= dead_candidate && dead_agree;
+        spread_q     <= dead_candidate && (!dead_agree || unjudged);
+        dead_found_q <= dead_candidate && dead_agree && !unjudged;
         dead_chan_q  <= '0;
         for (int s = NUM_CHANNELS - 1; s >= 0; s--) begin
           if (dead_slot[s]) begin
@@ -725,12 +793,36 @@ module sco_health_verdict
   `SCO_ASSERT(dead_exclusion_at_done_a, dead_exclude_o != '0 |-> verdict_o.done && !$past
                                         (verdict_o.done))
   `SCO_ASSERT_KNOWN(request_known_a, snap_req_o.valid)
+  `SCO_ASSERT(late_after_scan_a, response.valid && late_stat |-> state_q == STATE_READ_DIFF)
+  `SCO_ASSERT(moments_before_scan_a, response.valid && !late_stat |-> state_q == STATE_READ)
+  `SCO_ASSERT(overrange_clear_of_candidates_a, overrange_add |-> !dead_slot[response.slot])
+  `SCO_ASSERT(diff_clear_of_candidates_a, diff_add |-> !pair_touched[response.slot])
+  `SCO_ASSERT(diff2_clear_of_candidates_a, diff2_add |-> !triple_touched[response.slot])
+  `SCO_ASSERT(clear_within_sets_a, (clear_pair_q & ~$past(pair_q)
+              ) == '0 && (clear_triple_q & ~$past(triple_q)) == '0)
+  `SCO_ASSERT(product_loaded_a, state_q == STATE_PRODUCT && $past(state_q)
+                                != STATE_PRODUCT |-> $past(product_load))
+  `SCO_ASSERT(
+      candidates_held_a,
+      state_q == STATE_READ_DIFF || state_q == STATE_PRODUCT || state_q == STATE_DEAD || state_q == STATE_JUDGE |-> $stable
+      (dead_slot))
+  `SCO_ASSERT(unjudged_spread_a, state_q == STATE_HELD && unjudged |-> spread_q && !dead_found_q)
+  `SCO_ASSERT(saturation_clear_of_candidates_a,
+              state_q == STATE_HELD && sat_done_q |-> (saturated_q & ~triple_touched) != '0)
+  `SCO_ASSERT(rest_within_included_a, rest_count_q <= included_count_q)
+  `SCO_ASSERT(no_exclusion_out_of_band_a,
+              dead_exclude_o != '0 |-> !band_q && !silent_q && !dc_q && !clip_q && !sat_done_q)
   `SCO_COVER(late_token_c, verdict_o.done && token_q && !$past(token_q))
   `SCO_COVER(band_c, verdict_o.done && verdict_o.reason == LOG_WINDOW_OUT_OF_BAND)
   `SCO_COVER(silent_c, verdict_o.done && verdict_o.reason == LOG_WINDOW_SILENT)
   `SCO_COVER(exclusion_c, verdict_o.done && exclusion_q)
   `SCO_COVER(spread_c, verdict_o.done && verdict_o.reason == LOG_WINDOW_SPREAD)
   `SCO_COVER(dead_exclusion_c, dead_exclude_o != '0)
+  `SCO_COVER(band_with_candidate_c,
+             verdict_o.done && verdict_o.reason == LOG_WINDOW_OUT_OF_BAND && dead_candidate)
+  `SCO_COVER(unjudged_spread_c, verdict_o.done && verdict_o.reason == LOG_WINDOW_SPREAD && unjudged)
+  `SCO_COVER(saturation_touched_c,
+             verdict_o.done && (saturated_q & triple_touched) != '0 && !sat_done_q)
 `endif
 
 endmodule
