@@ -8,7 +8,7 @@ from .fixed import entry_delta, make_entry
 from .generation import Generation, StimulusError
 from .pipeline import DRAIN, FLIP_GUARD, LOCK_GUARD, Exclude, Pipeline
 from .plant import BandNoise, Multitone, Plant, dbfs_amplitude, reference_errors
-from .period import decision_points
+from .period import SOLVE_FRAMES, TAP_LATENCY, decision_points
 from .core_stimulus import Capture, ExcludeClear, HistRead, HistWrite, LogOverflowClear, LogPop
 from .stimulus import (Apb, CfgSet, Comment, Ctrl, FaultClear, Flip, Frame, Gen, OverrangeClear, Ready, Reset,
                        ShadowWrite, StuckThreshold, SwReq, TableClear, TableLock, TableRead, TableVerify,
@@ -20,6 +20,7 @@ PICOSECOND = 1e-12
 ACTION_TABLE = 2
 RAMP_MARK = "ramp of every code"
 LOG_FAULTS = range(0x30, 0x36)
+LOG_EXCLUDE_DEAD = 0x19
 SKEW_UNITS = 1 << 16
 ENTRY_BITS = 9
 BANK_KINDS = ("offset", "gain", "skew")
@@ -201,6 +202,9 @@ class CaseBuilder:
         self.spur_limit = None
         self.window_measure = False
         self.stuck_lanes = {}
+        # cycles of the next frame at every signal change and at every change of the dead set
+        self.signal_marks = []
+        self.dead_marks = [(0, tuple(self.plant.dead))]
 
     def _plant(self, spec):
         build = self.build
@@ -226,6 +230,7 @@ class CaseBuilder:
 
     def _signal(self, spec):
         build = self.build
+        self.signal_marks.append(self.cycle)
         kind = spec.get("kind", "random")
         if kind == "random":
             return RandomCodes(build, spec, self.rng)
@@ -560,6 +565,7 @@ class CaseBuilder:
         dead = set(self.plant.dead) | {int(channel) for channel in step.get("dead", [])}
         dead -= {int(channel) for channel in step.get("alive", [])}
         self.plant.dead = tuple(sorted(dead))
+        self.dead_marks.append((self.cycle, self.plant.dead))
 
     def _step_repeat(self, step):
         for _ in range(step.get("count", 1)):
@@ -1081,6 +1087,17 @@ def check_expectations(build, spec, builder, core):
         excluded = sorted({chan for code, chan in written if code in (0x18, 0x19)})
         if excluded != sorted(expect["excluded"]):
             problems.append(f"excluded channels {excluded}, expected {sorted(expect['excluded'])}")
+    if expect.get("no_exclusion"):
+        # the mask itself, since a full log can drop the exclusion entries
+        for cycle, code, channels in core.exclusions:
+            if channels:
+                problems.append(f"channels {channels} excluded at cycle {cycle} (log code {code:02x})")
+        shown = [(cycle, mask) for cycle, mask in core.mask_changes if mask]
+        if shown:
+            problems.append(f"exclusion mask {shown[0][1]:x} from cycle {shown[0][0]}")
+
+    if expect.get("dead_bound"):
+        problems += check_dead_bound(builder, core)
 
     if "double_link" in expect:
         problems += check_double_link(build, core, int(expect["double_link"]))
@@ -1101,6 +1118,56 @@ def check_expectations(build, spec, builder, core):
     twin = spec.get("twin")
     if twin:
         problems += compare_twin(build, spec, core, twin)
+    return problems
+
+
+def check_dead_bound(builder, core):
+    """Every dead exclusion within the bound of the dead channel test. The bound counts from the
+    later of the channel's death and the last signal change before the exclusion, which is where
+    an interferer leaves. A channel dead from the first valid frame after reset is excluded by
+    the verdict of the first window, 2^W + 1025 cycles after that frame reaches the statistics
+    tap. Otherwise the bound is 2^(W+1) + S + 1079 cycles after the first dead frame."""
+    problems = []
+    verdicts = {record.period.slot(core.verdict_slot): record for record in core.windows}
+    first_valid = {}
+    for cycle, valid in zip(builder.frame_cycles, builder.frame_valid):
+        segment = max(start for start, _ in builder.segments if start <= cycle)
+        if valid:
+            first_valid.setdefault(segment, cycle)
+    excluded = 0
+    for cycle, code, channels in core.exclusions:
+        if code != LOG_EXCLUDE_DEAD:
+            continue
+        record = verdicts.get(cycle)
+        if record is None:
+            problems.append(f"dead exclusion at cycle {cycle} is not at a verdict")
+            continue
+        window_log2 = record.period.window_log2
+        for chan in channels:
+            excluded += 1
+            died = None
+            for when, dead in builder.dead_marks:
+                if when > cycle:
+                    break
+                if chan in dead and died is None:
+                    died = when
+                elif chan not in dead:
+                    died = None
+            if died is None:
+                problems.append(f"channel {chan} excluded as dead at cycle {cycle} while alive")
+                continue
+            start = max([died] + [when for when in builder.signal_marks if when <= cycle])
+            segment = max(first for first, _ in builder.segments if first <= cycle)
+            first = first_valid.get(segment, segment)
+            if start <= first:
+                bound = first + TAP_LATENCY + (1 << window_log2) + 1025
+            else:
+                bound = start + (2 << window_log2) + SOLVE_FRAMES + 1079
+            print(f"channel {chan} excluded as dead at cycle {cycle}, bound {bound}")
+            if cycle > bound:
+                problems.append(f"channel {chan} excluded at cycle {cycle}, after the bound {bound}")
+    if not excluded:
+        problems.append("no dead exclusion to hold to its bound")
     return problems
 
 

@@ -67,19 +67,47 @@ def slot_moments(build, full, window_log2):
     return means, variances
 
 
-def snapshot_reason(build, cfg, full, flags, included, window_log2):
+def dead_candidates(build, cfg, full, included, window_log2):
+    """D: the included slots whose variance is below the largest one by DEAD_SHIFT. A shift of 0
+    turns the test off."""
+    members = [s for s in range(build.channels) if included[s]]
+    if not members or not cfg["dead_shift"]:
+        return []
+    _, variances = slot_moments(build, full, window_log2)
+    largest = max(variances[s] for s in members)
+    return [s for s in members if variances[s] << cfg["dead_shift"] < largest]
+
+
+def touched(build, included, candidates):
+    """T: the included slots whose sums touch a candidate (s, s - 1 or s - 2 in D)."""
+    channels = build.channels
+    dead = set(candidates)
+    return [s for s in range(channels)
+            if included[s] and {s, (s - 1) % channels, (s - 2) % channels} & dead]
+
+
+def band_sets(build, included, candidates):
+    """P1D and P3D: the pairs and triples of the included slots that touch no candidate."""
+    channels = build.channels
+    clear = [bool(included[s]) and s not in candidates for s in range(channels)]
+    pairs = [s for s in range(channels) if clear[s] and clear[s - 1]]
+    triples = [s for s in pairs if clear[s - 2]]
+    return pairs, triples
+
+
+def snapshot_reason(build, cfg, full, flags, included, window_log2, candidates=()):
     """Reasons 6 to 10, from the full snapshot and its flags."""
     channels = build.channels
     members = [s for s in range(channels) if included[s]]
-    pairs = [s for s in members if included[s - 1]]
-    triples = [s for s in pairs if included[s - 2]]
+    rest = [s for s in members if s not in candidates]
     count = len(members)
 
-    if any(flags[s] & FLAG_SATURATED for s in members):
+    outside = set(members) - set(touched(build, included, candidates))
+    if any(flags[s] & FLAG_SATURATED for s in outside):
         return LOG_WINDOW_SATURATION
 
-    clipped = sum(full[s][STAT_OVERRANGE] for s in members)
-    if clipped > (count * build.lanes_per_channel << window_log2) >> cfg["clip_shift"]:
+    clipped = sum(full[s][STAT_OVERRANGE] for s in rest)
+    if clipped > (len(rest) * build.lanes_per_channel << window_log2) >> cfg["clip_shift"]:
         return LOG_WINDOW_CLIP
 
     means, variances = slot_moments(build, full, window_log2)
@@ -89,6 +117,8 @@ def snapshot_reason(build, cfg, full, flags, included, window_log2):
     if power < limit:
         return LOG_WINDOW_SILENT if level < limit else LOG_WINDOW_DC
 
+    # with a candidate and no pair or triple clear of it, this reads 0 > 0
+    pairs, triples = band_sets(build, included, candidates)
     second = sum(full[s][STAT_DIFF2] for s in triples)
     first = sum(full[s][STAT_DIFF] for s in pairs)
     if 256 * len(pairs) * second > cfg["oob_ratio"] * len(triples) * first:
@@ -96,22 +126,33 @@ def snapshot_reason(build, cfg, full, flags, included, window_log2):
     return 0
 
 
+def neighbours(build, candidates, rest):
+    """N: the slots of R next to a candidate on the slot ring."""
+    channels = build.channels
+    dead = set(candidates)
+    return [s for s in rest if (s - 1) % channels in dead or (s + 1) % channels in dead]
+
+
 def dead_test(build, cfg, full, included, window_log2):
-    """Dead candidate slots and whether the other slots agree, for a window that passed reasons
-    1 to 10. Returns (candidates, agree); candidates is empty for a valid window."""
-    members = [s for s in range(build.channels) if included[s]]
-    if not members:
-        return [], False
-    means, variances = slot_moments(build, full, window_log2)
-    largest = max(variances[s] for s in members)
-    candidates = [s for s in members if variances[s] << cfg["dead_shift"] < largest]
+    """Dead candidate slots and whether the slots of R agree. Returns (candidates, agree);
+    candidates is empty for a valid window. The band sets are not looked at here."""
+    candidates = dead_candidates(build, cfg, full, included, window_log2)
     if not candidates:
         return [], False
+    members = [s for s in range(build.channels) if included[s]]
+    means, variances = slot_moments(build, full, window_log2)
     rest = [s for s in members if s not in candidates]
-    total = sum(means[s] for s in rest)
-    limit = len(rest) * cfg["plaus_offset"] << (20 - build.code_width)
-    agree = all((largest - variances[s]) << 16 <= cfg["plaus_gain"] * largest
-                and abs(len(rest) * means[s] - total) <= limit for s in rest)
+    near = neighbours(build, candidates, rest)
+    others = [s for s in rest if s not in near]
+    if not others:
+        return candidates, False
+    reference = max(variances[s] for s in others)
+    total = sum(means[s] for s in others)
+    limit = len(others) * cfg["plaus_offset"] << (20 - build.code_width)
+    agree = all((reference - variances[s]) << 16 <= cfg["plaus_gain"] * reference
+                and abs(len(others) * means[s] - total) <= limit for s in others)
+    agree = agree and all(abs(variances[s] - reference) << 16 <= 2 * cfg["plaus_gain"] * reference
+                          for s in near)
     return candidates, agree
 
 
@@ -128,14 +169,17 @@ def window_verdict(build, cfg, snapshot, included, window_log2, events, lanemap=
         return Verdict(False, LOG_WINDOW_PARITY, events.parity_chan)
     if events.exclusion:
         return Verdict(False, LOG_WINDOW_EXCLUSION)
-    reason = snapshot_reason(build, cfg, snapshot.full, snapshot.flags, included, window_log2)
+    candidates = dead_candidates(build, cfg, snapshot.full, included, window_log2)
+    reason = snapshot_reason(build, cfg, snapshot.full, snapshot.flags, included, window_log2,
+                             candidates)
     if reason:
         return Verdict(False, reason)
-    lanemap = list(range(build.channels)) if lanemap is None else list(lanemap)
-    candidates, agree = dead_test(build, cfg, snapshot.full, included, window_log2)
     if not candidates:
         return Verdict(True)
-    if not agree:
+    lanemap = list(range(build.channels)) if lanemap is None else list(lanemap)
+    pairs, triples = band_sets(build, included, candidates)
+    _, agree = dead_test(build, cfg, snapshot.full, included, window_log2)
+    if not pairs or not triples or not agree:
         return Verdict(False, LOG_WINDOW_SPREAD, lanemap[candidates[0]])
     return Verdict(False, LOG_WINDOW_EXCLUSION, 0, dead=sorted(lanemap[s] for s in candidates))
 

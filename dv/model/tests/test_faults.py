@@ -141,14 +141,14 @@ def test_empty_included_set_raises_the_arithmetic_fault():
     same_edge = {}
     for cycle, _, channels in core.exclusions:
         same_edge.setdefault(cycle, []).extend(channels)
-    assert sorted(max(same_edge.values(), key=len)) == [2, 3]
+    assert sorted(max(same_edge.values(), key=len)) == [0, 1, 2, 3]
     codes = [code for _, code, _, _ in core.log.written]
     assert LOG_FAULT_ARITHMETIC in codes
     assert any(record.proposal is not None and record.proposal.fault for record in core.windows)
 
-    # the exclusion fault of that edge names the lower of the two channels
+    # the exclusion fault of that edge names the lowest of the four channels
     faults = [(code, chan) for _, code, chan, _ in core.log.written if code == 0x34]
-    assert faults[-1] == (0x34, 2)
+    assert faults[-1] == (0x34, 0)
 
 
 def test_upset_spare_fails_the_solver_verify_pass():
