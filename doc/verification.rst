@@ -333,9 +333,10 @@ runs the same scenario file on ``tb_core.sv``. The window is 2^12 frames
        during continuous parity events (they stay set)
    * - ``fault_arith``
      - exists
-     - the dead and stuck tests exclude the last two channels at one edge;
-       after the fault clear the window program on an empty included set
-       raises LOG_FAULT_ARITHMETIC and freeze
+     - in the 4-way build the dead test excludes one channel and the stuck
+       test the other three at one edge; after the fault clear the window
+       program on an empty included set raises LOG_FAULT_ARITHMETIC and
+       freeze
    * - ``fault_verify``
      - exists
      - a Gray-code upset of one spare pair fails the solver's verify pass
@@ -415,6 +416,18 @@ can change it.
    * - ``top_dead_exclusion``
      - exists
      - ``core_dead_exclusion`` through the register file
+   * - ``top_dead_broadband``
+     - exists
+     - ``core_dead_broadband`` through the register file
+   * - ``top_dead_broadband_converged``
+     - exists
+     - ``core_dead_broadband_converged`` through the register file
+   * - ``top_dead_with_interferer``
+     - exists
+     - ``core_dead_with_interferer`` through the register file
+   * - ``top_dead_tone400``
+     - exists
+     - ``core_dead_tone400`` through the register file
    * - ``top_retire_parity``
      - exists
      - ``core_retire_parity`` through the register file
@@ -747,6 +760,37 @@ The window is 2^12 frames unless the line states otherwise.
        ``LOG_WINDOW_SPREAD`` and the channel of the lowest dead candidate, no
        fault, and under the multitone the dead channel excluded with
        ``LOG_EXCLUDE_DEAD``
+   * - ``dead_broadband``
+     - top
+     - the reset configuration (W = 16), the plant of target 1 with one channel
+       dead from power-up, under a multitone to 1.8 GHz
+     - the channel excluded by the verdict of the first window, 2^W + 1025
+       cycles after the first frame reaches the statistics tap, with
+       ``LOG_EXCLUDE_DEAD``, no fault and a valid window after it
+   * - ``dead_broadband_converged``
+     - top
+     - W = 12, convergence on the multitone for 12 windows, then one channel
+       dies
+     - the channel excluded within 2^(W+1) + S + 1079 cycles of its first dead
+       frame, no fault, and valid windows that commit again after the
+       exclusion
+   * - ``dead_with_interferer``
+     - top
+     - W = 10, one channel dead from power-up under a tone with an interferer
+       at 3.1 GHz, then the multitone without it
+     - every window with the interferer invalid for out-of-band energy with
+       nothing excluded, then the channel excluded within 2^(W+1) + S + 1079
+       cycles of the interferer's end
+   * - ``dead_tone400``
+     - top
+     - W = 10, a −1 dBFS tone at 400 MHz + 20 Hz with one slot on its zero
+       crossings, alone, with a dead channel beside that slot, and with a dead
+       channel between two slots near the tone's peaks
+     - windows invalid with ``LOG_WINDOW_SPREAD`` and the channel of the lowest
+       candidate, then with ``LOG_WINDOW_SATURATION``, nothing excluded and no
+       fault. At the top, the log entries, ``INVALID_COUNT`` equal to
+       ``WINDOW_COUNT``, ``FAULT`` and ``EXCLUDE`` clear and ``IRQ_RAW`` with
+       ``WINDOW`` and ``LOG`` set
    * - ``case3_alias``
      - top
      - W = 16, convergence on the multitone of target 1, then a −1 dBFS tone at
@@ -803,9 +847,10 @@ Corner cases
      - Test
      - Pass condition
    * - interferer above a sixth of the sample rate
-     - ``core_interferer``
+     - ``core_interferer``, ``dead_with_interferer``
      - every window with the interferer is invalid for out-of-band energy,
-       one ``LOG_WINDOW_OUT_OF_BAND`` entry is logged, and nothing commits
+       one ``LOG_WINDOW_OUT_OF_BAND`` entry is logged, nothing commits, and
+       nothing is excluded with a dead channel present
    * - a sub-ADC stuck at one code
      - ``stuck_exclusion``, ``case6_stuck``
      - the channel is excluded, its two pairs leave the solve, the windows
@@ -952,7 +997,7 @@ testbench, and the coverage run requires each to be hit at least once.
      - ``health_verdicts``, ``fault_log`` and the corner-case tests
    * - every reason of the window verdict, spread included
      - health
-     - ``health_verdicts``, ``case2_tone400``
+     - ``health_verdicts``, ``case2_tone400``, ``dead_tone400``
    * - skew ring closed by the double link
      - solver
      - ``solver_exact``, ``case6_stuck``
