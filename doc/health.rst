@@ -200,6 +200,20 @@ about 0.125 to 0.3 in the 16-way build and to 0.6 in the 4-way build.
 Nothing is excluded and no fault is raised. A channel with a higher gain is
 corrected until the gain bound fault.
 
+A dead channel under a tone near k·fs/(2M) is not excluded while the tone
+lasts. The slot on the tone's zero crossings is a second candidate and the
+other slots disagree, so every window is invalid for spread. No fault is
+raised and the coefficients stay as they are. Software recognizes the
+condition by ``INVALID_COUNT`` advancing with ``WINDOW_COUNT`` while
+``FAULT`` and ``EXCLUDE`` stay zero, with ``IRQ_RAW.WINDOW`` and
+``IRQ_RAW.LOG`` set but not ``IRQ_RAW.FAULT`` or ``IRQ_RAW.EXCLUDE``. The
+newest window entry of the fault log is ``LOG_WINDOW_SPREAD`` with the
+channel of the lowest candidate, and no later entry follows while the
+condition lasts, since window entries are written only on a change of log
+code. The slot variances of the full snapshot then show the dead slot below
+the largest by more than ``DEAD_SHIFT`` in every window, while the quiet slot
+of the tone moves as the tone drifts.
+
 Stuck channels
 ~~~~~~~~~~~~~~
 
