@@ -785,12 +785,11 @@ The window is 2^12 frames unless the line states otherwise.
      - top
      - W = 10, a −1 dBFS tone at 400 MHz + 20 Hz with one slot on its zero
        crossings, alone, with a dead channel beside that slot, and with a dead
-       channel between two slots near the tone's peaks
-     - windows invalid with ``LOG_WINDOW_SPREAD`` and the channel of the lowest
-       candidate, then with ``LOG_WINDOW_SATURATION``, nothing excluded and no
-       fault. At the top, the log entries, ``INVALID_COUNT`` equal to
-       ``WINDOW_COUNT``, ``FAULT`` and ``EXCLUDE`` clear and ``IRQ_RAW`` with
-       ``WINDOW`` and ``LOG`` set
+       channel between two slots near the tone's peaks, whose triple saturates
+     - every window invalid with ``LOG_WINDOW_SPREAD`` and the channel of the
+       lowest candidate, one log entry, nothing excluded and no fault. At the
+       top, the log, ``INVALID_COUNT`` equal to ``WINDOW_COUNT``, ``FAULT``
+       and ``EXCLUDE`` clear and ``IRQ_RAW`` with ``WINDOW`` and ``LOG`` set
    * - ``case3_alias``
      - top
      - W = 16, convergence on the multitone of target 1, then a −1 dBFS tone at
