@@ -127,7 +127,7 @@ def snapshot_reason(build, cfg, full, flags, included, window_log2, candidates=(
 
 
 def neighbours(build, candidates, rest):
-    """N: the slots of R next to a candidate on the slot ring."""
+    """B: the slots of R next to a candidate on the slot ring."""
     channels = build.channels
     dead = set(candidates)
     return [s for s in rest if (s - 1) % channels in dead or (s + 1) % channels in dead]
@@ -140,17 +140,14 @@ def dead_test(build, cfg, full, included, window_log2):
     if not candidates:
         return [], False
     members = [s for s in range(build.channels) if included[s]]
-    means, variances = slot_moments(build, full, window_log2)
+    _, variances = slot_moments(build, full, window_log2)
     rest = [s for s in members if s not in candidates]
     near = neighbours(build, candidates, rest)
     others = [s for s in rest if s not in near]
     if not others:
         return candidates, False
     reference = max(variances[s] for s in others)
-    total = sum(means[s] for s in others)
-    limit = len(others) * cfg["plaus_offset"] << (20 - build.code_width)
-    agree = all((reference - variances[s]) << 16 <= cfg["plaus_gain"] * reference
-                and abs(len(others) * means[s] - total) <= limit for s in others)
+    agree = all((reference - variances[s]) << 16 <= cfg["plaus_gain"] * reference for s in others)
     agree = agree and all(abs(variances[s] - reference) << 16 <= 2 * cfg["plaus_gain"] * reference
                           for s in near)
     return candidates, agree

@@ -317,19 +317,17 @@ def test_neighbours_are_held_to_twice_the_power_limit_both_ways():
     assert agreement(build, [0] * 16, trial).reason == LOG_WINDOW_SPREAD
 
 
-def test_means_are_compared_over_q_only():
+def test_slot_means_are_not_compared():
     build = Build(16, 12)
     powers = [1 << 30] * 16
     powers[6] = 1 << 20
     limit = cfg_reset(12)["plaus_offset"] << (20 - 12)
+    # means far apart, in a neighbour and in a slot of Q, as a dead level away from mid-scale
+    # leaves them after convergence
     means = [0] * 16
-    # a neighbour far from the others' mean is not compared
     means[5] = 40 * limit
-    assert agreement(build, means, powers).dead == [6]
-    # a slot of Q is, against the mean of the 13 slots of Q
-    means[9] = limit * 13 // 12 + 1
-    assert agreement(build, means, powers).reason == LOG_WINDOW_SPREAD
-    means[9] = limit * 13 // 12
+    means[9] = -8 * limit
+    means[3] = 3 * limit
     assert agreement(build, means, powers).dead == [6]
 
 
