@@ -769,10 +769,12 @@ The window is 2^12 frames unless the line states otherwise.
        ``LOG_EXCLUDE_DEAD``, no fault and a valid window after it
    * - ``dead_broadband_converged``
      - top
-     - W = 12, convergence on the multitone for 12 windows, then one channel
-       dies
-     - the channel excluded within 2^(W+1) + S + 1079 cycles of its first dead
-       frame, no fault, and valid windows that commit again after the
+     - W = 12, every plant error at the edge of its range with alternating
+       signs, convergence on the multitone for 12 windows, then one channel
+       dies near mid-scale; that channel comes back and is included again,
+       and another dies 1000 LSB above mid-scale
+     - each channel excluded within 2^(W+1) + S + 1079 cycles of its first
+       dead frame, no fault, and valid windows that commit again after each
        exclusion
    * - ``dead_with_interferer``
      - top
