@@ -262,8 +262,8 @@ with its fix and the test or run that covers it.
      - high
      - The candidates' neighbors are compared in power alone with the
        largest power of the other slots, within twice ``PLAUS_GAIN`` in both
-       directions, and their means are not compared. Converged skews within
-       ±8 ps move a neighbor's power by up to 20 %.
+       directions. Converged skews within ±8 ps move a neighbor's power by
+       up to 20 %.
      - dead_broadband_converged
    * - DR-21
      - A dead sub-ADC sits near a rail with its low bits toggling, so the
@@ -346,3 +346,33 @@ with its fix and the test or run that covers it.
      - None. The case needs software to resume calibration with half of a
        4-way converter excluded, after the fault that reports it.
      - not covered by a test
+   * - DR-29
+     - After convergence channel 5 dies at 500 code LSB or more from
+       mid-scale. Through the second and third taps of the differentiator
+       the slots two and three places away read mean errors of about
+       260 output LSB at 7 ps, beyond ``PLAUS_OFFSET``, so every window is
+       invalid for spread and nothing is excluded.
+     - high
+     - The agreement test compares slot powers alone. A tone that moves the
+       slot means also spreads the slot powers or leaves every variance
+       below the silent limit.
+     - dead_broadband_converged
+   * - DR-30
+     - In the 4-way build channel 1 is excluded (stuck or dead) and an
+       interferer sits at exactly fs/4. With I = {0, 2, 3} the test keeps
+       two pairs and one triple and reads 0.29, so the window is valid. The
+       interferer is a DC alias, so the offset kind commits a pattern of
+       ±9.4 LSB, which leaves a spur near −47 dBFS at fs/4 once the
+       interferer has gone.
+     - high
+     - None in this change. The rule that leaves out every sum touching an
+       excluded channel predates it and serves the stuck exclusion as well.
+       Taking the test over the filled stream instead changes every
+       exclusion scenario and is listed as a known issue.
+     - not covered by a test
+   * - DR-31
+     - The agreement text named the neighbor set N, which is also the
+       resolution.
+     - low
+     - The neighbor set is named B.
+     - none needed

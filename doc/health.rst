@@ -132,8 +132,8 @@ Otherwise the neighbors of the candidates are set apart:
 
 .. code-block:: text
 
-   N     = { s ∈ R : s − 1 ∈ D or s + 1 ∈ D }      neighbors
-   Q     = R \ N
+   B     = { s ∈ R : s − 1 ∈ D or s + 1 ∈ D }      neighbors
+   Q     = R \ B
    v_ref = max_{s ∈ Q} v_s
 
 The slots of R agree when Q is not empty, when for every *s* in Q
@@ -141,22 +141,24 @@ The slots of R agree when Q is not empty, when for every *s* in Q
 .. code-block:: text
 
    (v_ref − v_s) · 2^16 ≤ PLAUS_GAIN · v_ref
-   | |Q| · m_s − Σ_{j ∈ Q} m_j | ≤ |Q| · PLAUS_OFFSET · 2^(20 − N)
 
-and when for every *s* in N
+and when for every *s* in B
 
 .. code-block:: text
 
    |v_s − v_ref| · 2^16 ≤ 2 · PLAUS_GAIN · v_ref
 
 A candidate is not filled before it is excluded, so the skew correction of
-each neighbor reads the dead samples in place of the signal. That moves the
-neighbor's power by about 2 h\ :sub:`1` τ ρ\ :sub:`1` of itself, where τ is
-its skew in sample periods, h\ :sub:`1` = 0.924 the first tap of the
-differentiator and ρ\ :sub:`1` the lag-1 correlation of the traffic, and its
-mean by h\ :sub:`1` τ times the dead level. Converged skews within ±8 ps
-move it by up to 20 %, so the neighbors are held to twice the power limit in
-both directions and their means are not compared.
+every slot within seven places reads the dead samples in place of the signal.
+That moves a neighbor's power by about 2 h\ :sub:`1` τ ρ\ :sub:`1` of
+itself, where τ is its skew in sample periods, h\ :sub:`1` = 0.924 the first
+tap of the differentiator and ρ\ :sub:`1` the lag-1 correlation of the
+traffic. Converged skews within ±8 ps move it by up to 20 %, so the
+neighbors are held to twice the power limit in both directions. The slot
+means are not compared, because a dead level away from mid-scale moves the
+means of the slots up to three places away through the other taps, and a
+tone that moves the slot means (near k · fs/M) also spreads the slot powers
+or leaves every variance below the silent limit.
 
 If they agree, the channel of every slot in D is excluded, each logs
 ``LOG_EXCLUDE_DEAD`` with its channel, and the window is invalid with reason

@@ -3,38 +3,32 @@
 module sco_health_dead
   import sco_pkg::*;
 #(
-    parameter  int unsigned MEAN_W     = SAMPLE_W + 9,
     localparam int unsigned VARIANCE_W = STAT_W
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic        [             3:0] dead_shift_i,
-    input  logic        [            15:0] plaus_gain_i,
-    input  logic        [            15:0] plaus_offset_i,
-    input  logic                           start_i,
-    input  logic                           slot_valid_i,
-    input  chan_t                          slot_i,
-    input  logic                           slot_included_i,
-    input  logic        [  VARIANCE_W-1:0] variance_i,
-    input  logic signed [      MEAN_W-1:0] mean_i,
-    input  logic                           test_i,
-    output logic                           scanned_o,
-    output logic                           done_o,
-    output logic                           candidate_o,
-    output logic                           agree_o,
-    output logic        [NUM_CHANNELS-1:0] dead_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic  [             3:0] dead_shift_i,
+    input  logic  [            15:0] plaus_gain_i,
+    input  logic                     start_i,
+    input  logic                     slot_valid_i,
+    input  chan_t                    slot_i,
+    input  logic                     slot_included_i,
+    input  logic  [  VARIANCE_W-1:0] variance_i,
+    input  logic                     test_i,
+    output logic                     scanned_o,
+    output logic                     done_o,
+    output logic                     candidate_o,
+    output logic                     agree_o,
+    output logic  [NUM_CHANNELS-1:0] dead_o
 );
 
   localparam int unsigned HALF_W = 16;
   localparam int unsigned REST_W = CHAN_W + 1;
-  localparam int unsigned SUM_W = 32;
   localparam int unsigned WIDE_W = VARIANCE_W + 3;
-  localparam int unsigned OFFSET_SHIFT = 20 - CODE_WIDTH;
   localparam int unsigned PREP_CYCLES = 4;
   localparam int unsigned PREP_W = $clog2(PREP_CYCLES);
 
   typedef logic [VARIANCE_W-1:0] variance_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
 
   typedef enum logic [2:0] {
@@ -55,16 +49,14 @@ module sco_health_dead
   } pass_e;
 
   // slot values of the window
-  variance_t                      variance_q [NUM_CHANNELS];
-  logic signed [      MEAN_W-1:0] mean_q     [NUM_CHANNELS];
-  logic        [NUM_CHANNELS-1:0] included_q;
-  logic        [NUM_CHANNELS-1:0] dead_q;
-  variance_t                      maximum_q;
+  variance_t                    variance_q [NUM_CHANNELS];
+  logic      [NUM_CHANNELS-1:0] included_q;
+  logic      [NUM_CHANNELS-1:0] dead_q;
+  variance_t                    maximum_q;
 
   always_ff @(posedge clk_i) begin
     if (slot_valid_i) begin
       variance_q[slot_i] <= variance_i;
-      mean_q[slot_i]     <= mean_i;
     end
   end
 
@@ -156,10 +148,9 @@ module sco_health_dead
   // the neighbor limit takes one more bit of it.
   logic      [ 3:0] dead_shift_q;
   logic      [15:0] plaus_gain_q;
-  logic      [15:0] plaus_offset_q;
   variance_t        dead_limit_q;
   variance_t        reference_q;
-  logic      [31:0] piece_q        [3];
+  logic      [31:0] piece_q       [3];
   logic      [16:0] gain_low_q;
   logic      [31:0] gain_high_q;
   logic             gain_half_q;
@@ -174,24 +165,22 @@ module sco_health_dead
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dead_shift_q   <= '0;
-      plaus_gain_q   <= '0;
-      plaus_offset_q <= '0;
-      dead_limit_q   <= '0;
-      piece_q        <= '{default: '0};
-      gain_low_q     <= '0;
-      gain_high_q    <= '0;
-      gain_half_q    <= 1'b0;
-      gain_q         <= '0;
-      double_gain_q  <= '0;
-      threshold_q    <= '0;
-      lower_q        <= '0;
-      upper_q        <= '0;
+      dead_shift_q  <= '0;
+      plaus_gain_q  <= '0;
+      dead_limit_q  <= '0;
+      piece_q       <= '{default: '0};
+      gain_low_q    <= '0;
+      gain_high_q   <= '0;
+      gain_half_q   <= 1'b0;
+      gain_q        <= '0;
+      double_gain_q <= '0;
+      threshold_q   <= '0;
+      lower_q       <= '0;
+      upper_q       <= '0;
     end else begin
-      dead_shift_q   <= dead_shift_i;
-      plaus_gain_q   <= plaus_gain_i;
-      plaus_offset_q <= plaus_offset_i;
-      dead_limit_q   <= (maximum_q >> dead_shift_q) + variance_t'((maximum_q & below_mask) != '0);
+      dead_shift_q <= dead_shift_i;
+      plaus_gain_q <= plaus_gain_i;
+      dead_limit_q <= (maximum_q >> dead_shift_q) + variance_t'((maximum_q & below_mask) != '0);
       for (int i = 0; i < 3; i++) begin
         piece_q[i] <= plaus_gain_q * reference_q[i*HALF_W+:HALF_W];
       end
@@ -209,16 +198,15 @@ module sco_health_dead
   end
 
   // slot pick
-  logic                           pick_valid_q;
-  pass_e                          pick_pass_q;
-  chan_t                          pick_slot_q;
-  logic                           pick_included_q;
-  logic                           pick_dead_q;
-  logic                           pick_neighbor_q;
-  variance_t                      pick_variance_q;
-  logic signed [      MEAN_W-1:0] pick_mean_q;
-  pass_e                          pass;
-  logic        [NUM_CHANNELS-1:0] neighbor;
+  logic                         pick_valid_q;
+  pass_e                        pick_pass_q;
+  chan_t                        pick_slot_q;
+  logic                         pick_included_q;
+  logic                         pick_dead_q;
+  logic                         pick_neighbor_q;
+  variance_t                    pick_variance_q;
+  pass_e                        pass;
+  logic      [NUM_CHANNELS-1:0] neighbor;
 
   assign pass = state_q == STATE_SCAN ? PASS_SCAN : state_q == STATE_REF ? PASS_REF : PASS_CHECK;
 
@@ -231,7 +219,6 @@ module sco_health_dead
       pick_dead_q     <= 1'b0;
       pick_neighbor_q <= 1'b0;
       pick_variance_q <= '0;
-      pick_mean_q     <= '0;
     end else begin
       pick_valid_q    <= issue && !start_i;
       pick_pass_q     <= pass;
@@ -240,7 +227,6 @@ module sco_health_dead
       pick_dead_q     <= dead_q[index_q];
       pick_neighbor_q <= neighbor[index_q];
       pick_variance_q <= variance_q[index_q];
-      pick_mean_q     <= mean_q[index_q];
     end
   end
 
@@ -264,7 +250,6 @@ module sco_health_dead
 
   // reference over the slots clear of candidates and their neighbors
   logic [REST_W-1:0] rest_count_q;
-  sum_t              rest_sum_q;
   logic              ref_member;
   logic              neighbor_member;
 
@@ -275,76 +260,38 @@ module sco_health_dead
     if (!rst_ni) begin
       reference_q  <= '0;
       rest_count_q <= '0;
-      rest_sum_q   <= '0;
     end else if (start_i) begin
       reference_q  <= '0;
       rest_count_q <= '0;
-      rest_sum_q   <= '0;
     end else if (pick_valid_q && pick_pass_q == PASS_REF && ref_member) begin
       if (pick_variance_q > reference_q) begin
         reference_q <= pick_variance_q;
       end
       rest_count_q <= rest_count_q + 1'b1;
-      rest_sum_q   <= rest_sum_q + sum_t'(pick_mean_q);
-    end
-  end
-
-  // offset limit |Q| * PLAUS_OFFSET * 2^(20 - N)
-  sum_t limit_q;
-  sum_t negative_limit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      limit_q          <= '0;
-      negative_limit_q <= '0;
-    end else begin
-      limit_q          <= sum_t'(rest_count_q * plaus_offset_q) << OFFSET_SHIFT;
-      negative_limit_q <= -limit_q;
     end
   end
 
   // agreement of the remaining slots
-  logic valid_1_q;
-  logic member_1_q;
-  logic neighbor_1_q;
-  logic gain_ok_1_q;
-  logic band_ok_1_q;
-  sum_t scaled_1_q;
-  logic valid_2_q;
-  logic member_2_q;
-  logic neighbor_2_q;
-  logic gain_ok_2_q;
-  logic band_ok_2_q;
-  sum_t spread_2_q;
+  logic check_valid_q;
+  logic check_member_q;
+  logic check_neighbor_q;
+  logic gain_ok_q;
+  logic band_ok_q;
   logic agree_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_1_q    <= 1'b0;
-      member_1_q   <= 1'b0;
-      neighbor_1_q <= 1'b0;
-      gain_ok_1_q  <= 1'b0;
-      band_ok_1_q  <= 1'b0;
-      scaled_1_q   <= '0;
-      valid_2_q    <= 1'b0;
-      member_2_q   <= 1'b0;
-      neighbor_2_q <= 1'b0;
-      gain_ok_2_q  <= 1'b0;
-      band_ok_2_q  <= 1'b0;
-      spread_2_q   <= '0;
+      check_valid_q    <= 1'b0;
+      check_member_q   <= 1'b0;
+      check_neighbor_q <= 1'b0;
+      gain_ok_q        <= 1'b0;
+      band_ok_q        <= 1'b0;
     end else begin
-      valid_1_q    <= pick_valid_q && pick_pass_q == PASS_CHECK && !start_i;
-      member_1_q   <= ref_member;
-      neighbor_1_q <= neighbor_member;
-      gain_ok_1_q  <= pick_variance_q >= threshold_q;
-      band_ok_1_q  <= wide_t'(pick_variance_q) >= lower_q && wide_t'(pick_variance_q) <= upper_q;
-      scaled_1_q   <= sum_t'($signed({1'b0, rest_count_q}) * pick_mean_q);
-      valid_2_q    <= valid_1_q && !start_i;
-      member_2_q   <= member_1_q;
-      neighbor_2_q <= neighbor_1_q;
-      gain_ok_2_q  <= gain_ok_1_q;
-      band_ok_2_q  <= band_ok_1_q;
-      spread_2_q   <= scaled_1_q - rest_sum_q;
+      check_valid_q <= pick_valid_q && pick_pass_q == PASS_CHECK && !start_i;
+      check_member_q <= ref_member;
+      check_neighbor_q <= neighbor_member;
+      gain_ok_q <= pick_variance_q >= threshold_q;
+      band_ok_q <= wide_t'(pick_variance_q) >= lower_q && wide_t'(pick_variance_q) <= upper_q;
     end
   end
 
@@ -353,16 +300,14 @@ module sco_health_dead
       agree_q <= 1'b1;
     end else if (start_i) begin
       agree_q <= 1'b1;
-    end else if (valid_2_q && member_2_q) begin
-      if (!gain_ok_2_q || spread_2_q > limit_q || spread_2_q < negative_limit_q) begin
-        agree_q <= 1'b0;
-      end
-    end else if (valid_2_q && neighbor_2_q && !band_ok_2_q) begin
+    end else if (check_valid_q && check_member_q && !gain_ok_q) begin
+      agree_q <= 1'b0;
+    end else if (check_valid_q && check_neighbor_q && !band_ok_q) begin
       agree_q <= 1'b0;
     end
   end
 
-  assign draining = pick_valid_q || valid_1_q || valid_2_q;
+  assign draining = pick_valid_q || check_valid_q;
 
   // candidates are final once the last scan pick has landed
   assign scanned_o = state_q == STATE_REF || state_q == STATE_LIMIT || state_q == STATE_CHECK
@@ -386,7 +331,7 @@ module sco_health_dead
   `SCO_ASSERT_KNOWN(done_known_a, done_o)
   `SCO_COVER(candidate_agree_c, done_o && candidate_o && agree_o)
   `SCO_COVER(candidate_spread_c, done_o && candidate_o && !agree_o)
-  `SCO_COVER(neighbor_checked_c, valid_2_q && neighbor_2_q && band_ok_2_q)
+  `SCO_COVER(neighbor_checked_c, check_valid_q && check_neighbor_q && band_ok_q)
 `endif
 
 endmodule

@@ -28,7 +28,6 @@ module sco_health_verdict
   localparam int unsigned ACC_W = STAT_W + CHAN_W;
   localparam int unsigned ROUND_W = STAT_W + 1;
   localparam int unsigned MAG_W = SAMPLE_W + 8;
-  localparam int unsigned MEAN_W = MAG_W + 1;
   localparam int unsigned HALF_W = MAG_W / 2;
   localparam int unsigned MEAN_SQUARE_W = 2 * MAG_W;
   localparam int unsigned VAR_W = MEAN_SQUARE_W + 2;
@@ -393,9 +392,6 @@ module sco_health_verdict
   round_t                          round_q;
   round_t                          mean_q;
   logic        [        MAG_W-1:0] magnitude_q;
-  logic signed [       MEAN_W-1:0] signed_mean_q;
-  logic signed [       MEAN_W-1:0] signed_mean_delay_q;
-  logic signed [       MEAN_W-1:0] mean_square_mean_q;
   logic        [     2*HALF_W-1:0] high_high_q;
   logic        [     2*HALF_W-1:0] high_low_q;
   logic        [     2*HALF_W-1:0] low_low_q;
@@ -424,9 +420,6 @@ module sco_health_verdict
       round_q                <= '0;
       mean_q                 <= '0;
       magnitude_q            <= '0;
-      signed_mean_q          <= '0;
-      signed_mean_delay_q    <= '0;
-      mean_square_mean_q     <= '0;
       high_high_q            <= '0;
       high_low_q             <= '0;
       low_low_q              <= '0;
@@ -449,23 +442,18 @@ module sco_health_verdict
       round_q      <= round_t'(data) >>> mean_shift_q;
       mean_q       <= (round_q + round_t'(1)) >>> 1;
       if (mean_out_of_range) begin
-        magnitude_q   <= MAG_MAX;
-        signed_mean_q <= mean_q < 0 ? -MEAN_W'(MAG_MAX) : MEAN_W'(MAG_MAX);
+        magnitude_q <= MAG_MAX;
       end else if (mean_q < 0) begin
-        magnitude_q   <= MAG_W'(-mean_q);
-        signed_mean_q <= MEAN_W'(mean_q);
+        magnitude_q <= MAG_W'(-mean_q);
       end else begin
-        magnitude_q   <= MAG_W'(mean_q);
-        signed_mean_q <= MEAN_W'(mean_q);
+        magnitude_q <= MAG_W'(mean_q);
       end
-      signed_mean_delay_q <= signed_mean_q;
       high_high_q <= magnitude_q[MAG_W-1:HALF_W] * magnitude_q[MAG_W-1:HALF_W];
-      high_low_q <= magnitude_q[MAG_W-1:HALF_W] * magnitude_q[HALF_W-1:0];
-      low_low_q <= magnitude_q[HALF_W-1:0] * magnitude_q[HALF_W-1:0];
+      high_low_q  <= magnitude_q[MAG_W-1:HALF_W] * magnitude_q[HALF_W-1:0];
+      low_low_q   <= magnitude_q[HALF_W-1:0] * magnitude_q[HALF_W-1:0];
       if (mean_load) begin
         mean_square_included_q <= mean_tag_q[MEAN_STAGES-1].included;
         mean_square_slot_q <= mean_tag_q[MEAN_STAGES-1].slot;
-        mean_square_mean_q <= signed_mean_delay_q;
         mean_square_q <= (MEAN_SQUARE_W'(high_high_q) << (2 * HALF_W))
             + (MEAN_SQUARE_W'(high_low_q) << (HALF_W + 1)) + MEAN_SQUARE_W'(low_low_q);
       end
@@ -492,7 +480,6 @@ module sco_health_verdict
   logic                            variance_valid_q;
   logic                            variance_included_q;
   chan_t                           variance_slot_q;
-  logic signed [       MEAN_W-1:0] variance_mean_q;
   logic        [       STAT_W-1:0] variance_floor;
   logic signed [        VAR_W-1:0] variance_q;
   logic        [MEAN_SQUARE_W-1:0] variance_mean_square_q;
@@ -504,14 +491,12 @@ module sco_health_verdict
       variance_valid_q       <= 1'b0;
       variance_included_q    <= 1'b0;
       variance_slot_q        <= '0;
-      variance_mean_q        <= '0;
       variance_q             <= '0;
       variance_mean_square_q <= '0;
     end else begin
       variance_valid_q       <= pair_ready;
       variance_included_q    <= mean_square_included_q;
       variance_slot_q        <= mean_square_slot_q;
-      variance_mean_q        <= mean_square_mean_q;
       variance_q             <= VAR_W'(square_q) - $signed({2'b00, mean_square_q});
       variance_mean_square_q <= mean_square_q;
     end
@@ -591,24 +576,20 @@ module sco_health_verdict
       .above_o     (above_band)
   );
 
-  // dead channel test on the slot variances and means
+  // dead channel test on the slot variances
   logic dead_candidate;
   logic dead_agree;
 
-  sco_health_dead #(
-      .MEAN_W(MEAN_W)
-  ) u_dead (
+  sco_health_dead u_dead (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .dead_shift_i   (cfg_i.dead_shift),
       .plaus_gain_i   (cfg_i.plaus_gain),
-      .plaus_offset_i (cfg_i.plaus_offset),
       .start_i        (start),
       .slot_valid_i   (variance_valid_q),
       .slot_i         (variance_slot_q),
       .slot_included_i(variance_included_q),
       .variance_i     (variance_floor),
-      .mean_i         (variance_mean_q),
       .test_i         (scan_load),
       .scanned_o      (dead_scanned),
       .done_o         (dead_done),
