@@ -471,7 +471,7 @@ can change it.
      - exists, long
      - ``core_case6_stuck`` through the register file
    * - ``top_case2_tone400``
-     - known issue
+     - exists, long
      - ``core_case2_tone400`` through the register file
    * - ``top_target_latency``
      - exists
@@ -790,8 +790,9 @@ The window is 2^12 frames unless the line states otherwise.
        channel between two slots near the tone's peaks, whose triple saturates
      - every window invalid with ``LOG_WINDOW_SPREAD`` and the channel of the
        lowest candidate, one log entry, nothing excluded and no fault. At the
-       top, the log, ``INVALID_COUNT`` equal to ``WINDOW_COUNT``, ``FAULT``
-       and ``EXCLUDE`` clear and ``IRQ_RAW`` with ``WINDOW`` and ``LOG`` set
+       top, the log entry read through ``LOG_HEAD``, ``INVALID_COUNT``
+       counting every window of the tone, ``FAULT`` and ``EXCLUDE`` clear and
+       ``IRQ_RAW`` with ``WINDOW`` and ``LOG`` alone
    * - ``case3_alias``
      - top
      - W = 16, convergence on the multitone of target 1, then a −1 dBFS tone at
