@@ -376,3 +376,10 @@ with its fix and the test or run that covers it.
      - low
      - The neighbor set is named B.
      - none needed
+   * - DR-32
+     - The exclusion bound was stated for windows with no reason from 1 to
+       5, but a multitone that clips, or traffic below the silent limit,
+       holds reason 7 or 8 under in-band traffic and stops the exclusion.
+     - low
+     - The bound is stated for windows with no reason from 1 to 9.
+     - none needed

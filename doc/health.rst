@@ -188,7 +188,7 @@ channel's power, so its verdict can be valid, invalid or an exclusion.
 Both bounds hold at the reset configuration for in-band broadband traffic
 with the offset, gain and skew ranges of the targets, at any output level of
 the dead channel, from power-up and after convergence, when no reason from
-1 to 5 holds. A window that holds an interferer above fs/6 excludes nothing,
+1 to 9 holds for the window. A window that holds an interferer above fs/6 excludes nothing,
 and the bound then counts from the first frame after the interferer has
 gone. Below W = 14 the window estimates of Gaussian traffic scatter by more
 than the agreement limits, so the exclusion can come later or not at all. A
