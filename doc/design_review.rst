@@ -249,8 +249,9 @@ with its fix and the test or run that covers it.
        pairs and triples clear of every candidate, saturation leaves out the
        slots whose sums touch one, and clipping is counted over the slots
        that remain. The exclusion comes within two verdicts of the death.
-     - dead_broadband and dead_broadband_converged, case2_tone400 and their
-       top-level twins
+     - dead_broadband (from power-up), dead_broadband_converged (after
+       convergence), dead_with_interferer, case2_tone400 (a long run) and
+       their top-level twins
    * - DR-20
      - After convergence channel 5 dies between channels 4 and 6, both at
        +4 ps with the others at −4 ps. Until it is excluded its samples are
@@ -264,7 +265,8 @@ with its fix and the test or run that covers it.
        largest power of the other slots, within twice ``PLAUS_GAIN`` in both
        directions. Converged skews within ±8 ps move a neighbor's power by
        up to 20 %.
-     - dead_broadband_converged
+     - dead_broadband_converged, on the alternating edge pattern of the
+       targets
    * - DR-21
      - A dead sub-ADC sits near a rail with its low bits toggling, so the
        stuck test does not fire. ``STAT_DIFF2`` of the slot after it reaches
@@ -275,7 +277,7 @@ with its fix and the test or run that covers it.
      - Saturation leaves out the slots whose sums touch a candidate, and
        clipping is counted over the slots that are not candidates.
      - dead_tone400 (its third part, a dead slot between two slots near the
-       peaks of a tone at 400 MHz)
+       peaks of a tone at 400 MHz, whose triple saturates)
    * - DR-22
      - In the 4-way build the pruned out-of-band test keeps two pairs and
        one triple. A tone at a multiple of fs/8 is then judged from its
@@ -320,8 +322,7 @@ with its fix and the test or run that covers it.
      - The window is invalid for spread with the channel of the lowest
        candidate. No fault is raised, because a tone at a multiple of fs/8
        can make a healthy slot a candidate in the same way.
-     - fault_arith (the 4-way build with channels excluded one after
-       another)
+     - not covered by a test
    * - DR-26
      - ``DEAD_SHIFT`` = 0 makes every slot but the largest a candidate,
        so every window is out of band (formerly every channel but one was
@@ -336,7 +337,7 @@ with its fix and the test or run that covers it.
        codes are compared.
      - low
      - Window entries compare log codes.
-     - dead_exclusion
+     - not covered by a test
    * - DR-28
      - In the 4-way build channels 0 and 1 are excluded and the exclusion
        fault is cleared by software, so I = {2, 3}, P1 holds one pair and P3
@@ -356,7 +357,8 @@ with its fix and the test or run that covers it.
      - The agreement test compares slot powers alone. A tone that moves the
        slot means also spreads the slot powers or leaves every variance
        below the silent limit.
-     - dead_broadband_converged
+     - dead_broadband_converged (its second part, a channel dead 1000 LSB
+       above mid-scale)
    * - DR-30
      - In the 4-way build channel 1 is excluded (stuck or dead) and an
        interferer sits at exactly fs/4. With I = {0, 2, 3} the test keeps
