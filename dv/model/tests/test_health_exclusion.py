@@ -100,12 +100,12 @@ def test_dead_channel_agreement_and_spread():
     full = full_snapshot(build, [0] * 8, powers, 16)
     assert dead_test(build, cfg, full, included, 16) == ([5], False)
 
-    # a mean beyond PLAUS_OFFSET disagrees as well
+    # slot means are not compared
     powers[2] = 1 << 30
     means = [0] * 8
     means[3] = 9 * cfg["plaus_offset"] << (20 - 12)
     full = full_snapshot(build, means, powers, 16)
-    assert dead_test(build, cfg, full, included, 16) == ([5], False)
+    assert dead_test(build, cfg, full, included, 16) == ([5], True)
 
     # an excluded slot is no candidate
     included[5] = False
