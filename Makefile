@@ -9,7 +9,7 @@ include tools/tools.mk
 export SCO_SIM_RUN := $(SIM_RUN)
 
 # Verilator's C++ goes through ccache where it is installed. A mutant changes nearly
-# every generated file, but the unmutated builds that start make mutants repeat those
+# every generated file, but the unmutated reference builds of make mutants repeat those
 # of make test and come from the cache.
 ifneq ($(shell command -v ccache),)
 VERILATOR_CACHE = OBJCACHE=ccache CCACHE_DIR=$(CURDIR)/build/ccache CCACHE_NOHASHDIR=1 \
@@ -20,24 +20,27 @@ endif
 
 all: lint test elab
 
-# what continuous integration runs, every step even after a failure. The steps run side by
-# side and report in this order. Mutants start after test, whose compiler and vector caches
-# hold the builds and vectors of their unmutated reference run.
-CI_STEPS = lint test elab formal mutants
+# what continuous integration runs, every step even after a failure. The steps report in this
+# order. Test runs beside the chain of formal, lint and elab, each of which takes at most NPROC
+# processes. Coverage checks the data files that test leaves, and mutants reuse its compiler and
+# vector caches for their unmutated reference run.
+CI_STEPS = lint test elab formal coverage mutants
+CI_ORDER = formal:lint lint:elab test:coverage test:mutants
 
 ci: | build
-	@python3 dv/ci/steps.py --make "$(MAKE)" --logs build/ci --after test:mutants $(CI_STEPS)
+	@python3 dv/ci/steps.py --make "$(MAKE)" --logs build/ci $(addprefix --after ,$(CI_ORDER)) $(CI_STEPS)
 
-# verilator -Wall and slang on every build, builds side by side
+# verilator -Wall and slang on every build, at most NPROC at once
+LINT_JOBS = $(foreach build,$(BUILDS),verilator:$(build) slang:$(build))
+
 lint: | build
-	@for build in $(BUILDS); do \
-	  ( defs="$$(echo $$build | awk -F, '{print "+define+SCO_NUM_CHANNELS="$$1" +define+SCO_CODE_WIDTH="$$2}')"; \
-	    log=build/lint_$${build/,/_}; \
-	    verilator --lint-only -Wall rtl/lint.vlt -f rtl/sco_top.f $$defs --top-module sco_top > $$log.verilator 2>&1; \
-	    echo $$? > $$log.verilator.status; \
-	    slang -q -Wextra -Werror -f rtl/sco_top.f $$defs --top sco_top > $$log.slang 2>&1; \
-	    echo $$? > $$log.slang.status ) & \
-	done; wait; \
+	@rm -f build/lint_*.status; printf '%s\n' $(LINT_JOBS) | xargs -P $(NPROC) -I{} bash -c '\
+	  tool=$${1%%:*}; build=$${1#*:}; log=build/lint_$${build/,/_}.$$tool; \
+	  defs="+define+SCO_NUM_CHANNELS=$${build%%,*} +define+SCO_CODE_WIDTH=$${build#*,}"; \
+	  if [ $$tool = verilator ]; then \
+	    verilator --lint-only -Wall rtl/lint.vlt -f rtl/sco_top.f $$defs --top-module sco_top > $$log 2>&1; \
+	  else slang -q -Wextra -Werror -f rtl/sco_top.f $$defs --top sco_top > $$log 2>&1; fi; \
+	  echo $$? > $$log.status' _ {}; \
 	failed=0; for build in $(BUILDS); do for tool in verilator slang; do \
 	  log=build/lint_$${build/,/_}.$$tool; \
 	  if [ "$$(cat $$log.status 2>/dev/null)" = 0 ]; then echo "PASS lint $$tool $$build"; \
@@ -69,28 +72,26 @@ model-targets:
 
 # synthesis reads the whole design, no latch, loop, undriven or multiply driven net
 elab: | build
-	@rm -f build/elab_*.status; for build in $(BUILDS); do \
-	  ( defs="$$(echo $$build | awk -F, '{print "+define+SCO_NUM_CHANNELS="$$1" +define+SCO_CODE_WIDTH="$$2}')"; \
-	    $(ELAB_CMD) +incdir+rtl $$defs $(RTL_FILES) > build/elab_$${build/,/_}.log 2>&1; \
-	    echo $$? > build/elab_$${build/,/_}.status ) & \
-	done; wait; \
+	@rm -f build/elab_*.status; printf '%s\n' $(BUILDS) | xargs -P $(NPROC) -I{} bash -c '\
+	  build=$$1; log=build/elab_$${build/,/_}; \
+	  $(ELAB_CMD) +incdir+rtl +define+SCO_NUM_CHANNELS=$${build%%,*} +define+SCO_CODE_WIDTH=$${build#*,} \
+	    $(RTL_FILES) > $$log.log 2>&1; echo $$? > $$log.status' _ {}; \
 	failed=0; for build in $(BUILDS); do \
 	  if [ "$$(cat build/elab_$${build/,/_}.status 2>/dev/null)" = 0 ]; \
 	  then echo "PASS elab $$build"; else echo "FAIL elab $$build"; tail -20 build/elab_$${build/,/_}.log; failed=$$((failed+1)); fi; \
 	done; echo "$$((6-failed)) passed, $$failed failed"; test $$failed -eq 0
 
-# every proof on its own, side by side; a proof passes only on DONE (PASS, rc=0) within 10 minutes
+# every proof on its own, at most NPROC at once; a proof passes only on DONE (PASS, rc=0) within
+# 10 minutes
 formal: | build
-	@for job in formal/*/*.sby; do \
-	  name=$$(basename $$job .sby); \
-	  ( start=$$(date +%s); \
-	    cd $$(dirname $$job) && TMPDIR=/tmp timeout 600 sby -f -d $(CURDIR)/build/formal/$$name $$name.sby \
-	      > $(CURDIR)/build/formal_$$name.log 2>&1; \
-	    echo $$(( $$(date +%s) - start )) > $(CURDIR)/build/formal_$$name.time ) & \
-	done; wait; \
+	@rm -f build/formal_*.time; ls formal/*/*.sby | xargs -P $(NPROC) -I{} bash -c '\
+	  job=$$1; name=$$(basename $$job .sby); start=$$(date +%s); \
+	  cd $$(dirname $$job) && TMPDIR=/tmp timeout 600 sby -f -d $(CURDIR)/build/formal/$$name $$name.sby \
+	    > $(CURDIR)/build/formal_$$name.log 2>&1; \
+	  echo $$(( $$(date +%s) - start )) > $(CURDIR)/build/formal_$$name.time' _ {}; \
 	failed=0; total=0; for job in formal/*/*.sby; do \
-	  name=$$(basename $$job .sby); total=$$((total+1)); seconds=$$(cat build/formal_$$name.time); \
-	  if grep -q "DONE (PASS, rc=0)" build/formal_$$name.log; then echo "PASS formal $$name ($$seconds s)"; \
+	  name=$$(basename $$job .sby); total=$$((total+1)); seconds=$$(cat build/formal_$$name.time 2>/dev/null); \
+	  if grep -q "DONE (PASS, rc=0)" build/formal_$$name.log 2>/dev/null; then echo "PASS formal $$name ($$seconds s)"; \
 	  else echo "FAIL formal $$name ($$seconds s)"; grep -E "failed assertion|DONE|ERROR" build/formal_$$name.log | head -5; \
 	    failed=$$((failed+1)); fi; \
 	done; echo "$$((total-failed)) passed, $$failed failed"; test $$failed -eq 0
@@ -98,9 +99,9 @@ formal: | build
 mutants:
 	$(VERILATOR_CACHE) python3 dv/mutants/run.py --jobs $(NPROC)
 
-# line, branch and cover point coverage of the test list, in builds of its own
+# line, branch and cover point coverage from the data files of the last make test
 coverage:
-	$(VERILATOR_CACHE) python3 dv/coverage/run.py --jobs $(NPROC)
+	@python3 dv/coverage/run.py
 
 clean:
 	rm -rf build

@@ -99,6 +99,15 @@ solver and coefficient units, ``stats_exact`` and ``invariants`` run on
 same name with ``_all`` in ``make test-long``, which also holds the target
 runs of hours.
 
+``dv/run_tests.py`` takes one job per processor (``nproc``), fewer where the
+free memory gives less than 2.5 GB a job. It starts the task that heads the
+longest remaining chain first, where a chain is a Verilator build or a vector
+folder followed by the longest run that needs it. The lengths are the
+processor times of the last run in ``build/test/times.tsv``, else those of
+``dv/ci/durations.tsv``, which ``dv/ci/durations.py`` writes from a
+``times.tsv``, else a guess from the test's time-out. ``make lint``,
+``make elab`` and ``make formal`` run at most ``NPROC`` tools at once.
+
 Tests
 -----
 
@@ -988,15 +997,16 @@ testbench, and the coverage run requires each to be hit at least once.
 Coverage
 --------
 
-``make coverage`` runs after ``make test``. It builds every testbench of the
-test list again under Verilator with line coverage and cover properties
-(``--coverage-line --coverage-user``), with assertions on and the defines of
-the test builds, in ``build/coverage``. It then runs every test that is not
-marked long on the builds and seeds of ``dv/tests/tests.toml``, with vector
-folders generated as in ``make test``. ``verilator_coverage`` merges the data
-files of all runs, and ``dv/coverage/run.py`` checks the merged file. The
-merged file is also written as an lcov ``.info`` file and as annotated
-sources in ``build/coverage``.
+Every Verilator build of ``make test`` counts lines and cover properties
+(``--coverage-line --coverage-user``), and every Verilator run writes its own
+data file in ``build/test/coverage``. A run removes its file before it
+starts, so a run that does not finish leaves none. ``make coverage``
+(``dv/coverage/run.py``) builds and runs nothing. It runs after ``make test``,
+reads one data file for each Verilator run of the test list that is not
+marked long, merges them with ``verilator_coverage`` and checks the merged
+file. A missing or unreadable data file fails the check. The merged file is
+also written as an lcov ``.info`` file and as annotated sources in
+``build/test/coverage_report``. The mutant runs are built without coverage.
 
 Verilator counts a block of statements, each case item included, as a line
 point, and each arm of an ``if`` or of a conditional operator as a branch
@@ -1024,7 +1034,8 @@ counted. The macro models in ``rtl/asap7/models`` and code under
      - every entry of ``dv/coverage/exclusions.toml`` has a reason and still
        matches a point
    * - data files
-     - every test leaves a coverage file that can be read
+     - every Verilator run of ``make test`` leaves a data file that can be
+       read
 
 An exclusion names the file, the line and the kind of point, with the text of
 the line, so that an edit that moves the statement makes the exclusion stale.
@@ -1150,11 +1161,11 @@ coefficient unit). A unit's rows are drawn once, when
 its own tests first pass, and are committed before any run. A row leaves the
 table only when it does not build or its line is gone, and later draws only
 add rows. ``make mutants`` applies each enabled row to a copy of the RTL and
-runs its test, after the unchanged design has passed the same tests. A mutant
-is killed only when its test reports a failing check (a mismatch, an
-assertion or the testbench's cycle watchdog), and any other failure of the
-run (a build error, a crash or a wall-clock time-out) is an error that fails
-the target. A mutant that survives gets a new test, or is shown equivalent
+runs its test, after the unchanged design has passed the same tests. A
+mutant's run is stopped as soon as its log shows a failing check (a mismatch,
+an assertion or the testbench's cycle watchdog), and the mutant is then
+killed. Any other failure of the run (a build error, a crash or a wall-clock
+time-out) is an error that fails the target. A mutant that survives gets a new test, or is shown equivalent
 with eqy or mcy. At most two may be waived, each with its reason in the
 table.
 

@@ -9,6 +9,7 @@ import pathlib
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -31,9 +32,20 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wn
              "--timescale", "1ps/1ps", "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS",
              "OPT_GLOBAL=-O1", "--output-split-cfuncs", "2000", "--output-groups", "1"]
 
+# Every Verilator build of make test counts lines, branches and cover properties, and every run
+# writes its data file, which make coverage merges and checks.
+COVERAGE = ["--coverage-line", "--coverage-user"]
+COVERAGE_DIR = BUILD / "coverage"
+
+# a failing check in a run log, for --stop-at-failure
+FAILING_CHECK = re.compile(r"^FAIL |^\s*\d+ passed, [1-9]\d* failed|assertion \S+ failed|"
+                           r"watchdog expired|watchdog: \d+ cycles|: FAILED, ",
+                           re.MULTILINE | re.IGNORECASE)
+
 TIMES = []
 TIMES_LOCK = threading.Lock()
 START = time.monotonic()
+OPTIONS = argparse.Namespace(coverage=True, stop_at_failure=False)
 
 
 def defines(build):
@@ -49,41 +61,75 @@ def flist(test):
     return [word for path in test["flists"] for word in ("-f", path)]
 
 
-def run(command, log, env=None, timeout=1800, label=None):
+def run(command, log, env=None, timeout=1800, label=None, stop=None):
     log.parent.mkdir(parents=True, exist_ok=True)
     begin = time.monotonic()
     with open(log, "w") as out:
         out.write(" ".join(shlex.quote(c) for c in command) + "\n")
         out.flush()
-        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, env=env)
-        timer = threading.Timer(timeout, process.kill)
+        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, env=env,
+                                   start_new_session=True)
+        finished = threading.Event()
+        killed = []
+
+        # The group is killed, since a build leaves its compilers running under make. Popen.kill
+        # could reap the process before wait4, so the signal is sent directly.
+        def kill(reason):
+            if not finished.is_set() and not killed:
+                killed.append(reason)
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+
+        timer = threading.Timer(timeout, kill, args=("wall-clock time-out",))
         timer.start()
+        if stop is not None:
+            threading.Thread(target=watch, args=(log, stop, finished, kill), daemon=True).start()
         # wait4 gives the processor time of the command and of what it waited for
         _, wait_status, usage = os.wait4(process.pid, 0)
+        finished.set()
         timer.cancel()
         process.returncode = status = os.waitstatus_to_exitcode(wait_status)
         seconds = time.monotonic() - begin
-        if status == -9 and seconds >= timeout:
-            out.write("wall-clock time-out\n")
-            status = 124
+        if killed:
+            out.write(killed[0] + "\n")
+            status = 124 if killed[0].startswith("wall-clock") else 1
     with TIMES_LOCK:
-        TIMES.append((begin - START, seconds, usage.ru_utime + usage.ru_stime, status,
-                      label or log.relative_to(BUILD)))
+        TIMES.append((begin - START, seconds, usage.ru_utime + usage.ru_stime, usage.ru_maxrss,
+                      status, label or log.relative_to(BUILD)))
     return status
+
+
+# kills the run once its log shows a failing check
+def watch(log, pattern, finished, kill):
+    tail = ""
+    with open(log, errors="replace") as source:
+        source.readline()
+        while not finished.is_set():
+            text = source.read()
+            if not text:
+                time.sleep(0.2)
+                continue
+            tail = (tail + text)[-8192:]
+            if pattern.search(tail):
+                kill("stopped at the first failing check")
+                return
 
 
 def write_times():
     with open(BUILD / "times.tsv", "w") as out:
-        out.write("start\tseconds\tprocessor\tstatus\tlog\n")
-        for begin, seconds, processor, status, log in sorted(TIMES, key=lambda item: item[0]):
-            out.write(f"{begin:.1f}\t{seconds:.1f}\t{processor:.1f}\t{status}\t{log}\n")
+        out.write("start\tseconds\tprocessor\tmemory_mb\tstatus\tlog\n")
+        for begin, seconds, processor, memory, status, log in sorted(TIMES, key=lambda item: item[0]):
+            out.write(f"{begin:.1f}\t{seconds:.1f}\t{processor:.1f}\t{memory // 1024}\t{status}\t{log}\n")
 
 
 def verilator_build(test, build, jobs):
     obj = BUILD / f"obj_{pathlib.Path(test['flists'][-1]).stem}_{tag(build)}"
     binary = obj / test["top"]
-    command = VERILATOR + ["-j", str(jobs), "--Mdir", str(obj), "--top-module", test["top"],
-                           "-o", test["top"]] + defines(build) + flist(test)
+    command = VERILATOR + (COVERAGE if OPTIONS.coverage else []) + [
+        "-j", str(jobs), "--Mdir", str(obj), "--top-module", test["top"], "-o", test["top"]]
+    command += defines(build) + flist(test)
     status = run(command, obj.with_suffix(".log"))
     return binary if status == 0 else None
 
@@ -100,10 +146,33 @@ def model_digest():
     return digest.hexdigest()
 
 
-def vector_key(case, build, at):
-    case_file = ROOT / "dv" / "tests" / "cases" / f"{case}.toml"
-    digest = hashlib.sha256(f"{case}\0{build}\0{at}\0".encode())
-    digest.update(case_file.read_bytes())
+# A test's window_log2 in tests.toml shortens every window its scenario sets to at most that
+# length, in a copy of the scenario file. The expected values still come from the model.
+WINDOW_SETTING = re.compile(r"\bwindow_log2(\s*=\s*)(\d+)")
+
+
+def case_file(case, window=None):
+    source = ROOT / "dv" / "tests" / "cases" / f"{case}.toml"
+    if window is None:
+        return source
+    text = WINDOW_SETTING.sub(lambda m: f"window_log2{m.group(1)}{min(int(m.group(2)), window)}",
+                              source.read_text())
+    derived = BUILD / "cases" / f"{case}_w{window}.toml"
+    derived.parent.mkdir(parents=True, exist_ok=True)
+    if not derived.exists() or derived.read_text() != text:
+        staging = derived.with_suffix(f".{os.getpid()}.{threading.get_ident()}")
+        staging.write_text(text)
+        staging.replace(derived)
+    return derived
+
+
+def case_name(case, window=None):
+    return case if window is None else f"{case}_w{window}"
+
+
+def vector_key(case, build, at, window=None):
+    digest = hashlib.sha256(f"{case_name(case, window)}\0{build}\0{at}\0".encode())
+    digest.update(case_file(case, window).read_bytes())
     return pathlib.Path(model_digest()[:16]) / digest.hexdigest()[:24]
 
 
@@ -117,17 +186,18 @@ def prune_vector_cache():
             shutil.rmtree(folder, ignore_errors=True)
 
 
-def vectors(case, build, at=None):
-    out = BUILD / "vectors" / (f"{case}_{at}_{tag(build)}" if at else f"{case}_{tag(build)}")
+def vectors(case, build, at=None, window=None):
+    name = case_name(case, window)
+    out = BUILD / "vectors" / (f"{name}_{at}_{tag(build)}" if at else f"{name}_{tag(build)}")
     log = out.with_suffix(".log")
-    cached = VECTOR_CACHE / vector_key(case, build, at)
+    cached = VECTOR_CACHE / vector_key(case, build, at, window)
     if not cached.is_dir():
         staging = cached.parent / f"tmp_{cached.name}_{os.getpid()}_{threading.get_ident()}"
         cached.parent.mkdir(parents=True, exist_ok=True)
         shutil.rmtree(staging, ignore_errors=True)
         env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
         command = [sys.executable, "-m", "sco_model.vectors", "--build", build, "--case",
-                   f"dv/tests/cases/{case}.toml", "--out", str(staging / "files")]
+                   str(case_file(case, window)), "--out", str(staging / "files")]
         if at:
             command += ["--at", at]
         status = run(command, staging / "generate.log", env=env, label=log.relative_to(BUILD))
@@ -167,11 +237,15 @@ def judge(log):
     return True, f"{passed} passed"
 
 
+def coverage_file(test, build, seed):
+    return COVERAGE_DIR / f"{test['name']}_{tag(build)}_{seed}.dat"
+
+
 def run_one(test, build, simulator, binary, seed, folders):
     name = f"{test['name']}[{build}][{simulator}][seed {seed}]"
     plusargs = [f"+seed={seed}"] + list(test.get("plusargs", []))
     if "case" in test:
-        folder = folders.get((test["case"], build, test.get("at")))
+        folder = folders.get(vector_need(test, build))
         if folder is None:
             return name, False, "vector generation failed"
         plusargs += [f"+vectors={folder}",
@@ -181,6 +255,8 @@ def run_one(test, build, simulator, binary, seed, folders):
         if binary is None:
             return name, False, "build failed"
         command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + plusargs
+        if OPTIONS.coverage:
+            command.append(f"+verilator+coverage+file+{coverage_file(test, build, seed)}")
     else:
         template = os.environ.get("SCO_SIM_RUN")
         if not template:
@@ -188,13 +264,14 @@ def run_one(test, build, simulator, binary, seed, folders):
         command = shlex.split(template.format(
             top=test["top"], seed=seed, dut=test["dut"], defines=" ".join(defines(build)),
             files=" ".join(flist(test)))) + plusargs
-    status = run(command, log, timeout=test.get("timeout", 1800))
+    status = run(command, log, timeout=test.get("timeout", 1800),
+                 stop=FAILING_CHECK if OPTIONS.stop_at_failure else None)
     ok, detail = judge(log)
     if status != 0:
         ok, detail = False, f"exit {status}, {detail}"
     if ok and test.get("measure"):
         ok, detail = measure(test, build,
-                             folders[(test["case"], build, test.get("at"))] / f"capture_{simulator}.txt",
+                             folders[vector_need(test, build)] / f"capture_{simulator}.txt",
                              log.with_suffix(".spur.log"))
     return name, ok, detail
 
@@ -202,9 +279,10 @@ def run_one(test, build, simulator, binary, seed, folders):
 # spur target on the capture of a test with measure = true
 def measure(test, build, capture, log):
     command = [sys.executable, str(ROOT / "dv" / "tests" / "measure.py"), "--build", build,
-               "--case", f"dv/tests/cases/{test['case']}.toml", "--capture", str(capture),
+               "--case", str(case_file(test["case"], test.get("window_log2"))), "--capture", str(capture),
                "--settle", str(test.get("settle_records", 0))]
-    status = run(command, log, timeout=test.get("timeout", 1800))
+    status = run(command, log, timeout=test.get("timeout", 1800),
+                 stop=FAILING_CHECK if OPTIONS.stop_at_failure else None)
     ok, detail = judge(log)
     if status != 0:
         ok = False
@@ -243,66 +321,130 @@ class Scheduler:
         return self.results
 
 
+# the runs of the list, as (test, build, simulator, seed)
+def job_list(spec, only=None, long=False, simulators=("verilator", "sim"), builds=None,
+             one_seed=False, seed=1):
+    tests = []
+    for test in spec["test"]:
+        tests.append(test)
+        # a test with a shortened window also runs at its scenario's own window, as a long test
+        if "window_log2" in test:
+            full = {key: value for key, value in test.items() if key != "window_log2"}
+            tests.append(dict(full, name=f"{test['name']}_full", long=True))
+    tests = [t for t in tests if only is None or t["name"] in only]
+    if only is None:
+        tests = [t for t in tests if long == bool(t.get("long"))]
+    jobs = []
+    for test in tests:
+        test_builds = BUILDS if test.get("builds") == "all" else test.get("builds", ["16,12"])
+        if builds:
+            test_builds = [b for b in test_builds if b in builds.split(";")] or test_builds[:1]
+        seeds = test.get("seeds", [seed])
+        if one_seed:
+            seeds = seeds[:1]
+        for build in test_builds:
+            for simulator in test.get("simulators", ["verilator", "sim"]):
+                for each in seeds:
+                    if simulator in simulators:
+                        jobs.append((test, build, simulator, each))
+    return jobs
+
+
+# Processor seconds of each task from the last run here, else from dv/ci/durations.tsv, else a
+# guess from the test's time-out.
+@functools.cache
+def durations():
+    seconds = {}
+    for path in (ROOT / "dv" / "ci" / "durations.tsv", BUILD / "times.tsv"):
+        if not path.exists():
+            continue
+        lines = [line.split("\t") for line in path.read_text().splitlines()
+                 if line and not line.startswith("#")]
+        if not lines:
+            continue
+        header = lines[0]
+        for fields in lines[1:]:
+            row = dict(zip(header, fields))
+            if row.get("status", "0") == "0":
+                seconds[row["log"]] = float(row["processor"])
+    return seconds
+
+
+def cost(label, guess):
+    return durations().get(label, guess)
+
+
+def run_label(test, build, simulator, seed):
+    return f"logs/{test['name']}_{tag(build)}_{simulator}_{seed}.log"
+
+
+def build_label(test, build):
+    return f"obj_{pathlib.Path(test['flists'][-1]).stem}_{tag(build)}.log"
+
+
+def vector_label(case, build, at, window=None):
+    name = case_name(case, window)
+    return f"vectors/{name}_{at}_{tag(build)}.log" if at else f"vectors/{name}_{tag(build)}.log"
+
+
+def vector_need(test, build):
+    return (test["case"], build, test.get("at"), test.get("window_log2"))
+
+
+# Each worker may need a few GB (a top-level build or a long run), so the job count also
+# follows the memory that is free.
+def memory_jobs(jobs):
+    per_job = int(os.environ.get("SCO_JOB_MEMORY_MB", "2500"))
+    try:
+        for line in pathlib.Path("/proc/meminfo").read_text().splitlines():
+            if line.startswith("MemAvailable:"):
+                return max(1, min(jobs, int(line.split()[1]) // 1024 // per_job))
+    except OSError:
+        pass
+    return jobs
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--only", nargs="*", default=None, help="test names")
     parser.add_argument("--simulators", default="verilator,sim")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--builds", default=None, help="comma pairs, e.g. 16,12 (overrides the list)")
     parser.add_argument("--one-seed", action="store_true", help="first seed of each test only")
     parser.add_argument("--long", action="store_true", help="also the tests marked long")
+    parser.add_argument("--no-coverage", dest="coverage", action="store_false",
+                        help="plain Verilator builds, without coverage data")
+    parser.add_argument("--stop-at-failure", action="store_true",
+                        help="end each run at its first failing check")
     args = parser.parse_args()
+    OPTIONS.coverage = args.coverage
+    OPTIONS.stop_at_failure = args.stop_at_failure
 
     spec = tomllib.loads((ROOT / "dv" / "tests" / "tests.toml").read_text())
-    tests = [t for t in spec["test"] if args.only is None or t["name"] in args.only]
-    if args.only is None:
-        tests = [t for t in tests if args.long == bool(t.get("long"))]
-    simulators = args.simulators.split(",")
-    known = {t["name"]: t["known_issue"] for t in tests if "known_issue" in t}
+    jobs = job_list(spec, args.only, args.long, args.simulators.split(","), args.builds,
+                    args.one_seed, args.seed)
+    known = {t["name"]: t["known_issue"] for t, _, _, _ in jobs if "known_issue" in t}
+    workers = memory_jobs(args.jobs)
+    if workers < args.jobs:
+        print(f"{workers} jobs instead of {args.jobs}, for the memory that is free", flush=True)
 
-    jobs = []
-    for test in tests:
-        builds = BUILDS if test.get("builds") == "all" else test.get("builds", ["16,12"])
-        if args.builds:
-            builds = [b for b in builds if b in args.builds.split(";")] or builds[:1]
-        seeds = test.get("seeds", [args.seed])
-        if args.one_seed:
-            seeds = seeds[:1]
-        for build in builds:
-            for simulator in test.get("simulators", ["verilator", "sim"]):
-                for seed in seeds:
-                    if simulator in simulators:
-                        jobs.append((test, build, simulator, seed))
-
-    # The time-outs of the tests stand in for their lengths. Whatever a long test waits on starts
-    # first, then vectors before builds before runs, and builds with the most runs waiting first.
-    builds = {(t["top"], tuple(t["flists"]), b): t for t, b, s, _ in jobs if s == "verilator"}
-    # two jobs compile the start-up code beside the rest, which shortens the longest chains
-    build_jobs = min(2, args.jobs)
-    longest = {}
-    waiting = {}
-    for test, build, simulator, _ in jobs:
-        keys = [("vectors", test["case"], build, test.get("at"))] if "case" in test else []
-        if simulator == "verilator":
-            keys.append(("build", test["top"], tuple(test["flists"]), build))
-            waiting[keys[-1]] = waiting.get(keys[-1], 0) + 1
-        for key in keys:
-            longest[key] = max(longest.get(key, 0), test.get("timeout", 1800))
-    scheduler = Scheduler(args.jobs)
-    for key, test in builds.items():
-        key = ("build",) + key
-        scheduler.add(key, (-longest[key], 1, -waiting[key]), [],
-                      lambda test=test, build=key[3]: verilator_build(test, build, build_jobs))
-    for key in [k for k in longest if k[0] == "vectors"]:
-        scheduler.add(key, (-longest[key], 0), [], lambda key=key: vectors(*key[1:]))
+    # Tasks are ranked by the longest chain that starts with them: a build or a vector folder
+    # counts its own time and that of its longest run.
+    build_jobs = min(2, workers)
+    scheduler = Scheduler(workers)
+    tail = {}
+    run_keys = []
     for index, (test, build, simulator, seed) in enumerate(jobs):
         needs = []
         if simulator == "verilator":
             needs.append(("build", test["top"], tuple(test["flists"]), build))
-        case_key = (test["case"], build, test.get("at")) if "case" in test else None
+        case_key = vector_need(test, build) if "case" in test else None
         if case_key:
             needs.append(("vectors",) + case_key)
+        length = cost(run_label(test, build, simulator, seed), test.get("timeout", 1800) / 6)
+        for need in needs:
+            tail[need] = max(tail.get(need, 0.0), length)
 
         def task(*inputs, test=test, build=build, simulator=simulator, seed=seed,
                  case_key=case_key):
@@ -310,10 +452,26 @@ def main():
             folders = {case_key: inputs[-1]} if case_key else {}
             return run_one(test, build, simulator, binary, seed, folders)
 
-        scheduler.add(("run", index), (-test.get("timeout", 1800), 2, simulator == "verilator", index),
-                      needs, task)
+        run_keys.append((("run", index), (-length, index), needs, task))
+    builds = {(t["top"], tuple(t["flists"]), b): t for t, b, s, _ in jobs if s == "verilator"}
+    for key, test in builds.items():
+        key = ("build",) + key
+        length = cost(build_label(test, key[3]), 300.0 if "core" in test["top"] else 120.0)
+        scheduler.add(key, (-(length + tail[key]), 0), [],
+                      lambda test=test, build=key[3]: verilator_build(test, build, build_jobs))
+    for key in [k for k in tail if k[0] == "vectors"]:
+        length = cost(vector_label(*key[1:]), 20.0)
+        scheduler.add(key, (-(length + tail[key]), 1), [], lambda key=key: vectors(*key[1:]))
+    for key, rank, needs, task in run_keys:
+        scheduler.add(key, rank, needs, task)
     if any("case" in test for test, _, _, _ in jobs):
         prune_vector_cache()
+    # a data file left by an earlier run must not stand in for a run that fails to start
+    if OPTIONS.coverage:
+        COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+        for test, build, simulator, seed in jobs:
+            if simulator == "verilator":
+                coverage_file(test, build, seed).unlink(missing_ok=True)
     done = scheduler.run()
     results = [done[("run", index)] for index in range(len(jobs))]
     BUILD.mkdir(parents=True, exist_ok=True)

@@ -1,172 +1,31 @@
 #!/usr/bin/env python3
-"""Runs the test list under coverage-instrumented Verilator builds and checks the merged result."""
+"""Merges the coverage files that make test leaves and checks lines, branches and cover points."""
 import argparse
-import concurrent.futures
 import fnmatch
 import functools
-import json
 import os
 import pathlib
 import re
-import signal
-import subprocess
 import sys
-import time
 import tomllib
 
 ROOT = pathlib.Path.cwd()
-BUILD = pathlib.Path(os.environ.get("SCO_COVERAGE_DIR", ROOT / "build" / "coverage")).resolve()
 HERE = pathlib.Path(__file__).resolve().parent
 LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
-BUILD_TIMEOUT = 4 * 3600
-
-# instrumented runs are slower than the test builds
-RUN_SLOWDOWN = 2
 
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
-run_tests.BUILD = BUILD
+BUILD = run_tests.BUILD / "coverage_report"
 
 
-# test list
-
-def test_jobs(only=None):
+# the Verilator runs of make test, each of which leaves one data file
+def expected_files(only=None):
     spec = tomllib.loads((ROOT / "dv" / "tests" / "tests.toml").read_text())
-    jobs = []
-    for test in spec["test"]:
-        if only is not None and test["name"] not in only:
-            continue
-        if only is None and test.get("long"):
-            continue
-        if "verilator" not in test.get("simulators", ["verilator", "sim"]):
-            continue
-        builds = run_tests.BUILDS if test.get("builds") == "all" else test.get("builds", ["16,12"])
-        for build in builds:
-            for seed in test.get("seeds", [1]):
-                jobs.append((test, build, seed))
-    return jobs
-
-
-def build_key(test, build):
-    return test["top"], tuple(test["flists"]), build
-
-
-# instrumented build, the flags of the test builds plus line, branch and cover points
-
-def coverage_build(test, build, jobs):
-    obj = BUILD / f"obj_{pathlib.Path(test['flists'][-1]).stem}_{run_tests.tag(build)}"
-    command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
-               "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-               "--x-initial", "unique", "-O2", "--timescale", "1ps/1ps", "-CFLAGS", "-O1",
-               "--output-groups", "1", "-j", str(jobs), "--Mdir", str(obj), "--top-module",
-               test["top"], "-o", test["top"]] + run_tests.defines(build) + run_tests.flist(test)
-    status = run_group(command, obj.with_suffix(".log"), BUILD_TIMEOUT)
-    return obj / test["top"] if status == 0 else None
-
-
-# A build that times out leaves the compiler running under make, so the whole process group
-# is killed rather than the verilator wrapper alone.
-def run_group(command, log, timeout):
-    log.parent.mkdir(parents=True, exist_ok=True)
-    with open(log, "w") as out:
-        out.write(" ".join(command) + "\n")
-        out.flush()
-        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            out.write("wall-clock time-out\n")
-            return 124
-
-
-def previous_build_time(test, build):
-    log = BUILD / f"obj_{pathlib.Path(test['flists'][-1]).stem}_{run_tests.tag(build)}.log"
-    text = log.read_text(errors="replace") if log.exists() else ""
-    match = re.search(r"Walltime ([\d.]+) s", text)
-    return float(match.group(1)) if match else float("inf")
-
-
-def data_file(test, build, seed):
-    return BUILD / "data" / f"{test['name']}_{run_tests.tag(build)}_{seed}.dat"
-
-
-def run_job(test, build, seed, binary, folders):
-    data = data_file(test, build, seed)
-    data.unlink(missing_ok=True)
-    data.parent.mkdir(parents=True, exist_ok=True)
-
-    # the spur measurement adds nothing to coverage, so it is left to make test
-    covered = dict(test, measure=False, timeout=RUN_SLOWDOWN * test.get("timeout", 1800),
-                   plusargs=list(test.get("plusargs", [])) + [f"+verilator+coverage+file+{data}"])
-    name, ok, detail = run_tests.run_one(covered, build, "verilator", binary, seed, folders)
-    return name, ok, detail, data
-
-
-def vector_key(test, build):
-    return test["case"], build, test.get("at")
-
-
-# Runs start as soon as their binary and vectors exist, and the slowest builds go first.
-def simulate(jobs, workers):
-    started = time.time()
-    builds = {}
-    for test, build, _ in jobs:
-        builds.setdefault(build_key(test, build), (test, build))
-    cases = list(dict.fromkeys(vector_key(t, b) for t, b, _ in jobs if "case" in t))
-    order = sorted(builds, key=lambda key: -previous_build_time(*builds[key]))
-    build_jobs = max(1, workers // max(1, len(builds)))
-    # vector folders spread evenly among the builds, so that neither kind is left for the end
-    preparation = [("build", key) for key in order]
-    total = len(order) + len(cases)
-    for index, case in enumerate(cases):
-        preparation.insert(1 + index * total // max(1, len(cases)), ("vectors", case))
-
-    binaries = {}
-    folders = {}
-    waiting = list(range(len(jobs)))
-    results = {}
-    running = {}
-    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        while preparation or waiting or running:
-            ready = [index for index in waiting
-                     if build_key(*jobs[index][:2]) in binaries
-                     and ("case" not in jobs[index][0] or vector_key(*jobs[index][:2]) in folders)]
-            while len(running) < workers and (ready or preparation):
-                if ready:
-                    index = ready.pop(0)
-                    waiting.remove(index)
-                    test, build, seed = jobs[index]
-                    future = pool.submit(run_job, test, build, seed,
-                                         binaries[build_key(test, build)], folders)
-                    running[future] = ("run", index)
-                    continue
-                kind, key = preparation.pop(0)
-                if kind == "build":
-                    future = pool.submit(coverage_build, *builds[key], build_jobs)
-                else:
-                    future = pool.submit(run_tests.vectors, *key)
-                running[future] = (kind, key)
-            if not running:
-                break
-            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                kind, key = running.pop(future)
-                if kind == "build":
-                    binaries[key] = future.result()
-                    print(f"build {key[0]} {key[2]}: "
-                          f"{'done' if binaries[key] else 'failed'} at {time.time() - started:.0f} s",
-                          flush=True)
-                elif kind == "vectors":
-                    folders[key] = future.result()
-                else:
-                    results[key] = future.result()
-    print(f"ran {len(jobs)} tests in {time.time() - started:.0f} s", flush=True)
-    return [results[index] for index in sorted(results)]
+    jobs = run_tests.job_list(spec, only, simulators=("verilator",))
+    return [(f"{test['name']}[{build}][verilator][seed {seed}]", test,
+             run_tests.coverage_file(test, build, seed)) for test, build, _, seed in jobs]
 
 
 # coverage data
@@ -424,8 +283,11 @@ def excluded_covers(entries):
 
 
 def merge(data_files):
+    BUILD.mkdir(parents=True, exist_ok=True)
     merged = BUILD / "merged.dat"
     merged.unlink(missing_ok=True)
+    listing = BUILD / "data_files.txt"
+    listing.write_text("".join(f"{path}\n" for path in data_files))
     commands = [
         ["verilator_coverage", "--write", str(merged)] + [str(f) for f in data_files],
         ["verilator_coverage", "--write-info", str(BUILD / "merged.info"), str(merged)],
@@ -441,10 +303,7 @@ def merge(data_files):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", nargs="*", default=None, help="test names")
-    parser.add_argument("--report-only", action="store_true",
-                        help="merge and check the data files of the last run")
     args = parser.parse_args()
 
     counts = {"passed": 0, "failed": 0}
@@ -453,34 +312,22 @@ def main():
         counts["passed" if ok else "failed"] += 1
         print(f"{'PASS' if ok else 'FAIL'} {text}", flush=True)
 
-    jobs = test_jobs(args.only)
-    if not jobs:
-        outcome(False, "no tests selected")
-    # outcomes of earlier runs, kept so that a later report sees them
-    record = BUILD / "results.json"
-    outcomes = json.loads(record.read_text()) if record.exists() else {}
-    if args.report_only:
-        results = []
-        for test, build, seed in jobs:
-            name = f"{test['name']}[{build}][verilator][seed {seed}]"
-            ok, detail = outcomes.get(name, (False, "no recorded result"))
-            results.append((name, ok, detail, data_file(test, build, seed)))
-    else:
-        results = simulate(jobs, args.jobs)
-        outcomes.update({name: (ok, detail) for name, ok, detail, _ in results})
-        record.write_text(json.dumps(outcomes, indent=1))
+    expected = expected_files(args.only)
+    if not expected:
+        outcome(False, "no Verilator runs in the test list")
 
     entries, problems = load_exclusions()
     for problem in problems:
         outcome(False, problem)
     plan = tomllib.loads((HERE / "plan.toml").read_text())
-    known = {t["name"]: t["known_issue"] for t, _, _ in jobs if "known_issue" in t}
 
+    # make test removes each data file before the run that writes it, so a file that is
+    # missing here belongs to a run that did not start or did not finish
     data_files = []
-    for name, ok, detail, data in results:
-        base = name.split("[")[0]
+    missing = []
+    for name, test, data in expected:
         if not data.exists():
-            outcome(False, f"{name}: no coverage file ({detail})")
+            missing.append(name)
             continue
         try:
             read_points(data)
@@ -488,12 +335,10 @@ def main():
             outcome(False, f"{name}: {error}")
             continue
         data_files.append(data)
-        if ok:
-            outcome(True, f"{name}: {detail}")
-        elif base in known:
-            print(f"KNOWN {name}: {detail} (known issue: {known[base]})")
-        else:
-            outcome(False, f"{name}: {detail}")
+    for name in missing:
+        outcome(False, f"{name}: no coverage file from make test")
+    print(f"{len(data_files)} of {len(expected)} coverage files read from "
+          f"{os.path.relpath(run_tests.COVERAGE_DIR, ROOT)}", flush=True)
 
     if data_files:
         merged, problem = merge(data_files)

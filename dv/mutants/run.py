@@ -15,9 +15,11 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 ENABLED = ROOT / "dv/mutants/enabled.txt"
 WORK = ROOT / "build/mutants"
 
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
 # a mismatch, an assertion or the watchdog of the testbench
-CHECK = re.compile(r"^FAIL |^\s*\d+ passed, [1-9]\d* failed|assertion \S+ failed|watchdog expired",
-                   re.MULTILINE | re.IGNORECASE)
+CHECK = run_tests.FAILING_CHECK
 
 
 def apply(row):
@@ -37,36 +39,45 @@ def apply(row):
     return folder, ""
 
 
-def test(folder, build, names, jobs=2):
+# A mutant is built without coverage, and its run ends at its first failing check. The
+# reference keeps the coverage builds of make test, which come from the compiler cache.
+def test(folder, build, names, jobs=2, mutant=False):
     shutil.rmtree(build, ignore_errors=True)
     # every copy shares the vector files of the unmutated tree, since the model is the same
     env = dict(os.environ, SCO_BUILD_DIR=str(build),
                SCO_VECTOR_CACHE=os.environ.get("SCO_VECTOR_CACHE", str(ROOT / "build/vector_cache")))
     return subprocess.run(
         [sys.executable, "dv/run_tests.py", "--only", *names, "--simulators", "verilator",
-         "--builds", "16,12", "--one-seed", "--jobs", str(jobs)], cwd=folder, capture_output=True,
-        text=True, env=env)
+         "--builds", "16,12", "--one-seed", "--jobs", str(jobs)]
+        + (["--no-coverage", "--stop-at-failure"] if mutant else []), cwd=folder,
+        capture_output=True, text=True, env=env)
 
 
-# the build time of each test's bench in the last make test, to start the slowest first
-def build_seconds():
+# the build and run time of each test's first run on (16, 12), to start the longest first
+def test_seconds():
     seconds = {}
-    times = ROOT / "build/test/times.tsv"
-    if times.exists():
-        for line in times.read_text().splitlines()[1:]:
-            fields = line.split("\t")
-            log = fields[-1]
-            if log.startswith("obj_") and log.endswith("_16_12.log"):
-                seconds[log.removeprefix("obj_").removesuffix("_16_12.log")] = float(fields[2])
+    for path in (ROOT / "dv/ci/durations.tsv", ROOT / "build/test/times.tsv"):
+        if path.exists():
+            lines = [line.split("\t") for line in path.read_text().splitlines()
+                     if line and not line.startswith("#")]
+            for fields in lines[1:]:
+                row = dict(zip(lines[0], fields))
+                seconds[row["log"]] = float(row["processor"])
     spec = tomllib.loads((ROOT / "dv/tests/tests.toml").read_text())
-    return {t["name"]: seconds.get(pathlib.Path(t["flists"][-1]).stem, 0.0) for t in spec["test"]}
+    total = {}
+    for test, build, _, seed in run_tests.job_list(spec, [t["name"] for t in spec["test"]],
+                                                   simulators=("verilator",), builds="16,12",
+                                                   one_seed=True):
+        total[test["name"]] = (seconds.get(run_tests.build_label(test, build), 0.0)
+                               + seconds.get(run_tests.run_label(test, build, "verilator", seed), 0.0))
+    return total
 
 
 def run(row):
     folder, problem = apply(row)
     if folder is None:
         return row, "error", problem
-    result = test(folder, folder / "build", [row["test"]])
+    result = test(folder, folder / "build", [row["test"]], mutant=True)
     if "build failed" in result.stdout:
         return row, "error", "does not build"
     if "exit 124" in result.stdout:
@@ -97,7 +108,7 @@ def main():
     # A kill means something only where the design as written passes the same tests. The
     # reference runs beside the mutants and its verdict is checked before theirs is reported.
     names = sorted({r["test"] for r in rows})
-    seconds = build_seconds()
+    seconds = test_seconds()
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
         reference = pool.submit(test, ROOT, WORK / "reference", names, 2)
         order = sorted(rows, key=lambda row: -seconds.get(row["test"], 0.0))
