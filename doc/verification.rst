@@ -69,7 +69,8 @@ Testbenches
        the period, limits, decision rows and software tokens
 
 Every directed test runs under Verilator, which also measures coverage, and
-under the simulator, which runs in four states. Both start the design from a
+under the simulator, which runs in four states, except as given in
+`Simulators`_. Both start the design from a
 random state (Verilator's random reset, and the simulator's two-state random
 start for the device) on the test's fixed seed, so nothing may rely on an
 initial value. Assertions are on in every run. A testbench ends with the line
@@ -107,6 +108,36 @@ processor times of the last run in ``build/test/times.tsv``, else those of
 ``dv/ci/durations.tsv``, which ``dv/ci/durations.py`` writes from a
 ``times.tsv``, else a guess from the test's time-out. ``make lint``,
 ``make elab`` and ``make formal`` run at most ``NPROC`` tools at once.
+
+Simulators
+~~~~~~~~~~
+
+A test runs under Verilator and under the simulator unless its entry in
+``dv/tests/tests.toml`` has a ``simulators`` field (``["verilator"]`` or
+``["sim"]``). A scenario that runs on both ``tb_core.sv`` and
+``tb_core_top.sv`` runs under one simulator on each, chosen by the name of
+its scenario file as below, so that each of the two testbenches and each kind
+of scenario still runs under both. A new pair of tests takes its fields from
+the same table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Scenario file
+     - ``tb_core.sv``
+     - ``tb_core_top.sv``
+   * - ``core_*`` (calibration scenarios)
+     - Verilator
+     - simulator
+   * - ``top_*`` (datapath content through the software ports)
+     - simulator
+     - Verilator
+
+The rule applies to the long tests as well. The calibration scenarios keep
+Verilator at the core level, where the mutants of the health unit run and
+where their coverage was first measured. Every other testbench runs each of
+its tests under both.
 
 Tests
 -----
