@@ -45,7 +45,7 @@ FAILING_CHECK = re.compile(r"^FAIL |^\s*\d+ passed, [1-9]\d* failed|assertion \S
 TIMES = []
 TIMES_LOCK = threading.Lock()
 START = time.monotonic()
-OPTIONS = argparse.Namespace(coverage=True, stop_at_failure=False)
+OPTIONS = argparse.Namespace(coverage=True, stop_at_failure=False, optimize=True)
 
 
 def defines(build):
@@ -127,7 +127,9 @@ def write_times():
 def verilator_build(test, build, jobs):
     obj = BUILD / f"obj_{pathlib.Path(test['flists'][-1]).stem}_{tag(build)}"
     binary = obj / test["top"]
-    command = VERILATOR + (COVERAGE if OPTIONS.coverage else []) + [
+    command = list(VERILATOR) if OPTIONS.optimize else [
+        word.replace("=-O1", "=-O0") for word in VERILATOR]
+    command += (COVERAGE if OPTIONS.coverage else []) + [
         "-j", str(jobs), "--Mdir", str(obj), "--top-module", test["top"], "-o", test["top"]]
     command += defines(build) + flist(test)
     status = run(command, obj.with_suffix(".log"))
@@ -264,6 +266,9 @@ def run_one(test, build, simulator, binary, seed, folders):
         command = shlex.split(template.format(
             top=test["top"], seed=seed, dut=test["dut"], defines=" ".join(defines(build)),
             files=" ".join(flist(test)))) + plusargs
+    # a testbench writes its log through a buffer, so the failing check would show only at the end
+    if OPTIONS.stop_at_failure:
+        command = ["stdbuf", "-oL", "-eL"] + command
     status = run(command, log, timeout=test.get("timeout", 1800),
                  stop=FAILING_CHECK if OPTIONS.stop_at_failure else None)
     ok, detail = judge(log)
@@ -281,6 +286,9 @@ def measure(test, build, capture, log):
     command = [sys.executable, str(ROOT / "dv" / "tests" / "measure.py"), "--build", build,
                "--case", str(case_file(test["case"], test.get("window_log2"))), "--capture", str(capture),
                "--settle", str(test.get("settle_records", 0))]
+    # a testbench writes its log through a buffer, so the failing check would show only at the end
+    if OPTIONS.stop_at_failure:
+        command = ["stdbuf", "-oL", "-eL"] + command
     status = run(command, log, timeout=test.get("timeout", 1800),
                  stop=FAILING_CHECK if OPTIONS.stop_at_failure else None)
     ok, detail = judge(log)
@@ -417,7 +425,10 @@ def main():
                         help="plain Verilator builds, without coverage data")
     parser.add_argument("--stop-at-failure", action="store_true",
                         help="end each run at its first failing check")
+    parser.add_argument("--no-optimize", dest="optimize", action="store_false",
+                        help="compile the C++ at -O0, for builds whose runs are short")
     args = parser.parse_args()
+    OPTIONS.optimize = args.optimize
     OPTIONS.coverage = args.coverage
     OPTIONS.stop_at_failure = args.stop_at_failure
 

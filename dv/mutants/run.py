@@ -39,8 +39,9 @@ def apply(row):
     return folder, ""
 
 
-# A mutant is built without coverage, and its run ends at its first failing check. The
-# reference keeps the coverage builds of make test, which come from the compiler cache.
+# A mutant is built without coverage and without C++ optimization, since its run mostly ends
+# early, at its first failing check. The reference keeps the coverage builds of make test,
+# which come from the compiler cache.
 def test(folder, build, names, jobs=2, mutant=False):
     shutil.rmtree(build, ignore_errors=True)
     # every copy shares the vector files of the unmutated tree, since the model is the same
@@ -49,7 +50,7 @@ def test(folder, build, names, jobs=2, mutant=False):
     return subprocess.run(
         [sys.executable, "dv/run_tests.py", "--only", *names, "--simulators", "verilator",
          "--builds", "16,12", "--one-seed", "--jobs", str(jobs)]
-        + (["--no-coverage", "--stop-at-failure"] if mutant else []), cwd=folder,
+        + (["--no-coverage", "--no-optimize", "--stop-at-failure"] if mutant else []), cwd=folder,
         capture_output=True, text=True, env=env)
 
 
