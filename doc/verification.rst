@@ -1240,9 +1240,9 @@ mutant's run is stopped as soon as its log shows a failing check (a mismatch,
 an assertion or the testbench's cycle watchdog), and the mutant is then
 killed. Any other failure of the run (a build error, a crash or a wall-clock
 time-out) is an error that fails the target. A mutant is built without
-coverage and with the C++ at ``-O0``, which halves its build for a run that
-mostly ends early, and its testbench writes its log a line at a time so that
-the first failing check can be seen. A mutant that survives gets a new test, or is shown equivalent
+coverage and with the C++ at ``-O0``, which takes about a third off its build
+for a run that mostly ends early. Its testbench writes its log a line at a
+time, so that the first failing check shows while the run goes on. A mutant that survives gets a new test, or is shown equivalent
 with eqy or mcy. At most two may be waived, each with its reason in the
 table.
 
