@@ -106,7 +106,11 @@ longest remaining chain first, where a chain is a Verilator build or a vector
 folder followed by the longest run that needs it. The lengths are the
 processor times of the last run in ``build/test/times.tsv``, else those of
 ``dv/ci/durations.tsv``, which ``dv/ci/durations.py`` writes from a
-``times.tsv``, else a guess from the test's time-out. ``make lint``,
+``times.tsv``, else a guess from the test's time-out. A build whose
+Verilator runs took less than a twelfth of its own time in
+``dv/ci/durations.tsv`` compiles its C++ at ``-O0`` instead of ``-O1``: the
+register file bench then builds in a sixth of the time, and the runs are
+about six times slower. ``make lint``,
 ``make elab`` and ``make formal`` run at most ``NPROC`` tools at once.
 
 Simulators

@@ -124,16 +124,23 @@ def write_times():
             out.write(f"{begin:.1f}\t{seconds:.1f}\t{processor:.1f}\t{memory // 1024}\t{status}\t{log}\n")
 
 
-def verilator_build(test, build, jobs):
+def verilator_build(test, build, jobs, optimize=True):
     obj = BUILD / f"obj_{pathlib.Path(test['flists'][-1]).stem}_{tag(build)}"
     binary = obj / test["top"]
-    command = list(VERILATOR) if OPTIONS.optimize else [
+    command = list(VERILATOR) if optimize and OPTIONS.optimize else [
         word.replace("=-O1", "=-O0") for word in VERILATOR]
     command += (COVERAGE if OPTIONS.coverage else []) + [
         "-j", str(jobs), "--Mdir", str(obj), "--top-module", test["top"], "-o", test["top"]]
     command += defines(build) + flist(test)
     status = run(command, obj.with_suffix(".log"))
-    return binary if status == 0 else None
+    if status != 0:
+        return None
+
+    # the generated C++ and objects take a few hundred MB a build, and ccache holds them anyway
+    for path in obj.iterdir():
+        if path != binary and path.is_file():
+            path.unlink()
+    return binary
 
 
 # the model's sources, the scenario and the generator's arguments decide the vector files
@@ -219,12 +226,20 @@ def vectors(case, build, at=None, window=None):
                 staging.rename(cached)
             except OSError:
                 shutil.rmtree(staging, ignore_errors=True)
+    # Hard links keep one copy of the files on disk. A run only adds its capture file.
     shutil.rmtree(out, ignore_errors=True)
-    shutil.copytree(cached / "files", out)
+    shutil.copytree(cached / "files", out, copy_function=link_or_copy)
     shutil.copyfile(cached / "generate.log", log)
     if cached.name.startswith("tmp_"):
         shutil.rmtree(cached, ignore_errors=True)
     return out
+
+
+def link_or_copy(source, target):
+    try:
+        os.link(source, target)
+    except OSError:
+        shutil.copy2(source, target)
 
 
 def judge(log):
@@ -361,9 +376,10 @@ def job_list(spec, only=None, long=False, simulators=("verilator", "sim"), build
 # Processor seconds of each task from the last run here, else from dv/ci/durations.tsv, else a
 # guess from the test's time-out.
 @functools.cache
-def durations():
+def durations(committed_only=False):
     seconds = {}
-    for path in (ROOT / "dv" / "ci" / "durations.tsv", BUILD / "times.tsv"):
+    paths = [ROOT / "dv" / "ci" / "durations.tsv"] + ([] if committed_only else [BUILD / "times.tsv"])
+    for path in paths:
         if not path.exists():
             continue
         lines = [line.split("\t") for line in path.read_text().splitlines()
@@ -397,6 +413,23 @@ def vector_label(case, build, at, window=None):
 
 def vector_need(test, build):
     return (test["case"], build, test.get("at"), test.get("window_log2"))
+
+
+# A build whose Verilator runs in make test took less than a twelfth of its own time in
+# dv/ci/durations.tsv compiles its C++ at -O0. That takes a third off a core build and five
+# sixths off the register file bench, and makes the runs about six times slower. The choice
+# follows the whole list and the committed times, so that a subset of the list or a later run
+# builds the same way.
+def quick_builds(spec):
+    measured = durations(committed_only=True)
+    runs = {}
+    for test, build, simulator, seed in job_list(spec, simulators=("verilator",)):
+        key = ("build", test["top"], tuple(test["flists"]), build)
+        seconds = measured.get(run_label(test, build, simulator, seed))
+        known, total, label = runs.get(key, (True, 0.0, build_label(test, build)))
+        runs[key] = (known and seconds is not None, total + (seconds or 0.0), label)
+    return {key for key, (known, total, label) in runs.items()
+            if known and label in measured and total < measured[label] / 12}
 
 
 # Each worker may need a few GB (a top-level build or a long run), so the job count also
@@ -465,11 +498,13 @@ def main():
 
         run_keys.append((("run", index), (-length, index), needs, task))
     builds = {(t["top"], tuple(t["flists"]), b): t for t, b, s, _ in jobs if s == "verilator"}
+    quick = quick_builds(spec)
     for key, test in builds.items():
         key = ("build",) + key
         length = cost(build_label(test, key[3]), 300.0 if "core" in test["top"] else 120.0)
         scheduler.add(key, (-(length + tail[key]), 0), [],
-                      lambda test=test, build=key[3]: verilator_build(test, build, build_jobs))
+                      lambda test=test, build=key[3], optimize=key not in quick:
+                      verilator_build(test, build, build_jobs, optimize))
     for key in [k for k in tail if k[0] == "vectors"]:
         length = cost(vector_label(*key[1:]), 20.0)
         scheduler.add(key, (-(length + tail[key]), 1), [], lambda key=key: vectors(*key[1:]))

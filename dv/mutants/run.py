@@ -79,6 +79,10 @@ def run(row):
     if folder is None:
         return row, "error", problem
     result = test(folder, folder / "build", [row["test"]], mutant=True)
+    # the logs stay, the copy's builds and vectors go
+    for path in list((folder / "build").glob("obj_*")) + [folder / "build" / "vectors", folder / "rtl"]:
+        if path.is_dir():
+            shutil.rmtree(path, ignore_errors=True)
     if "build failed" in result.stdout:
         return row, "error", "does not build"
     if "exit 124" in result.stdout:
