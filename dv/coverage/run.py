@@ -350,9 +350,11 @@ def main():
             except (OSError, ValueError) as error:
                 outcome(False, f"merged data: {error}")
                 records = []
-            points = [p for p in merge_points(records) if p["file"].startswith("rtl/")]
+            # lines and branches of the RTL, cover properties of the RTL and of the testbenches
+            points = [p for p in merge_points(records)
+                      if p["file"].startswith("rtl/") or (p["kind"] == "cover" and p["file"].startswith("dv/"))]
             kept, excluded, used = apply_exclusions(points, entries)
-            print(f"{len(points)} rtl points, {len(excluded)} excluded")
+            print(f"{len(points)} points, {len(excluded)} excluded")
             report(kept, entries, used, plan, outcome)
             for point, hit in excluded:
                 if point["count"] and point["kind"] != "cover" and hit[0]["kind"] in ("line", "branch"):
