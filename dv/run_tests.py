@@ -67,8 +67,14 @@ def run(command, log, env=None, timeout=1800, label=None, stop=None):
     with open(log, "w") as out:
         out.write(" ".join(shlex.quote(c) for c in command) + "\n")
         out.flush()
-        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, env=env,
-                                   start_new_session=True)
+        try:
+            process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, env=env,
+                                       start_new_session=True)
+        except OSError as error:
+            out.write(f"cannot start: {error}\n")
+            with TIMES_LOCK:
+                TIMES.append((begin - START, 0.0, 0.0, 0, 127, label or log.relative_to(BUILD)))
+            return 127
         finished = threading.Event()
         killed = []
 
