@@ -1128,8 +1128,10 @@ and is listed in the report with the tests expected to reach it.
 Results
 ~~~~~~~
 
-Measured over the 60 tests that ``make test`` ran at the time (122 runs on their builds and
-seeds), all passing. Points are counted after the exclusions.
+Measured by ``make coverage`` over the data files of the 162 Verilator runs
+of the list, left by one ``make test`` in which every run passed. In that run
+the five tests of `Windows`_ still ran at W = 12, and the top-level twins
+also ran under Verilator. Points are counted after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -1142,14 +1144,25 @@ seeds), all passing. Points are counted after the exclusions.
      - 876 of 879 (99.7%)
      - 90%
    * - branch points
-     - 1049 of 1060 (99.0%)
+     - 1053 of 1060 (99.3%)
      - 90%
-   * - ``SCO_COVER`` properties
-     - 85 of 97
+   * - cover properties of the RTL and the testbenches
+     - 136 of 149
      - every one
    * - plan cover points
-     - 17 of 27, 2 not hit and 8 with no property yet
+     - 24 of 27
      - every one
+
+The plan cover points not hit are the window bypass, window spread and rail
+run log codes, the spread verdict, and the ownership change with a solver
+write in flight. The other cover properties not hit are the rail run
+verdict of ``sco_health``, a fault after a retire and a lost window
+in the log, a saturated histogram bin, a saturated low sum of a statistics
+slot, a register request taken at the edge of a new one, a solver table
+write waiting on the lock, and the table port stall of the register
+testbench. Three exclusions match points that were hit: the defaults of the
+two phase decoders of ``sco_period`` (taken before the first reset, from the
+random initial state) and the short-run arm of ``sco_hist``.
 
 Mutants
 -------
