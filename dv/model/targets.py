@@ -5,19 +5,16 @@ import time
 import numpy as np
 
 from sco_model.build import Build
-from sco_model.core import RECORD_FRAMES, Stream, closed_loop
+from sco_model.core import closed_loop
 from sco_model.plant import Multitone, Plant, dbfs_amplitude
-from sco_model.spur import measure
-from sco_model.tables import TablePool
+from sco_model.spur import SPUR_LIMIT, SWEEP_MHZ, tone_sweep
 
 PICOSECOND = 1e-12
-SPUR_LIMIT = -70.0
 WINDOW_LIMIT = 16
 
 # four tones whose sums, differences and doubles stay 80 MHz or more from every k * fs / M
 TRAFFIC_MHZ = (258.8, 718.3, 975.4, 1147.1)
 TRAFFIC_PHASES = (0.1, 1.3, 2.2, 4.0)
-SWEEP_MHZ = (100.3, 251.7, 397.1, 612.9, 777.7, 1003.3, 1188.9, 1402.9, 1555.5, 1650.1, 1799.8)
 
 
 def draw_plant(build, seed, noise_lsb):
@@ -28,20 +25,10 @@ def draw_plant(build, seed, noise_lsb):
                  offset=rng.uniform(-8.0, 8.0, channels), noise=noise_lsb, seed=seed + 1)
 
 
-def sweep(build, plant, generation):
-    # the committed generation on a -1 dBFS tone, adaptation out of the way
-    worst = []
-    for frequency in SWEEP_MHZ:
-        tone = Multitone(frequency * 1e6, dbfs_amplitude(-1.0), 0.3)
-        frames = RECORD_FRAMES + 2
-        codes, overrange = plant.convert(tone, 0, frames * build.lanes)
-        # nothing is excluded in the sweep
-        stream = Stream(build, TablePool(build), lambda cycles: np.zeros(len(cycles), np.int64))
-        done = stream.present(0, codes.reshape(frames, -1), np.ones(frames, bool),
-                              overrange.reshape(frames, -1), generation)
-        report = measure(done["z"][1:RECORD_FRAMES + 1].ravel(), build.channels, tone=frequency * 1e6)
-        worst.append((frequency, report.worst[2], report.worst[0]))
-    return worst
+def sweep(build, plant, generation, tables):
+    # the committed generation on a -1 dBFS tone, adaptation out of the way and nothing excluded
+    reports = tone_sweep(build, plant, generation, tables, frequencies=SWEEP_MHZ)
+    return [(frequency, report.worst[2], report.worst[0]) for frequency, report in zip(SWEEP_MHZ, reports)]
 
 
 def main(argv=None):
@@ -63,12 +50,12 @@ def main(argv=None):
 
         def after_window(core, record):
             generation = core.coef.generation()
-            worst = max(level for _, level, _ in sweep(build, plant, generation))
+            worst = max(level for _, level, _ in sweep(build, plant, generation, core.tables))
             history.append(worst)
 
         core = closed_loop(build, plant, traffic, args.window_log2, args.windows,
                            after_window=after_window)
-        final = sweep(build, plant, core.coef.generation())
+        final = sweep(build, plant, core.coef.generation(), core.tables)
         below = [index + 1 for index, level in enumerate(history) if level < SPUR_LIMIT]
         converged = below[0] if below else None
         worst = max(level for _, level, _ in final)

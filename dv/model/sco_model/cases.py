@@ -9,6 +9,7 @@ from .generation import Generation, StimulusError
 from .pipeline import DRAIN, FLIP_GUARD, LOCK_GUARD, Exclude, Pipeline
 from .plant import BandNoise, Multitone, Plant, dbfs_amplitude, reference_errors
 from .period import decision_points
+from .spur import ActiveRecorder
 from .core_stimulus import Capture, ExcludeClear, HistRead, HistWrite, LogOverflowClear, LogPop
 from .stimulus import (Apb, CfgSet, Comment, Ctrl, FaultClear, Flip, Frame, Gen, OverrangeClear, Ready, Reset,
                        ShadowWrite, StuckThreshold, SwReq, TableClear, TableLock, TableRead, TableVerify,
@@ -70,6 +71,8 @@ class Case:
     window_tone: float = None
     spur_limit: float = None
     window_measure: bool = False
+    sweeps: list = field(default_factory=list)
+    active: object = None
 
 
 class RandomCodes:
@@ -201,6 +204,7 @@ class CaseBuilder:
         self.spur_limit = None
         self.window_measure = False
         self.stuck_lanes = {}
+        self.sweeps = []
 
     def _plant(self, spec):
         build = self.build
@@ -259,10 +263,12 @@ class CaseBuilder:
             self._run_step(step)
         self._idle(DRAIN + 8)
         self._guard_flips()
+        if "sweep" in self.spec:
+            self.sweeps.append(("end", self.cycle))
         return Case(name=self.spec["name"], build=self.build, level=self.level, seed=self.seed,
                     commands=self.commands, measures=self.measures, snapshots=self.snapshot_changes,
                     window_tone=self.window_tone, spur_limit=self.spur_limit,
-                    window_measure=self.window_measure)
+                    window_measure=self.window_measure, sweeps=self.sweeps)
 
     def _run_step(self, step):
         handler = getattr(self, f"_step_{step.get('do', 'traffic')}", None)
@@ -456,6 +462,8 @@ class CaseBuilder:
             else:
                 # until settle 0 shows, so the step ends exactly at a decision point
                 self._emit(32, {key: value for key, value in step.items() if key != "gaps"})
+        if step.get("sweep"):
+            self.sweeps.append((str(step["sweep"]), self.cycle))
 
     def _step_at_decision(self, step):
         # the inner steps act in cycle d + offset of the next decision point d
@@ -1185,6 +1193,8 @@ def build_case(build, spec):
         core.snapshot_changes = case.snapshots
         core.measure_tone = case.window_tone
         core.measuring = case.window_measure
+        if case.sweeps:
+            case.active = ActiveRecorder(core)
         core.run(case.commands)
         case.expected = core.expected()
         case.core = core

@@ -1,4 +1,6 @@
 import argparse
+import bisect
+import copy
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -7,6 +9,10 @@ from .build import SAMPLE_RATE
 
 FULL_SCALE = 32768
 LOBE = 4
+SPUR_LIMIT = -70.0
+# -1 dBFS tones from 100 MHz to 1.8 GHz, each away from every k * fs / (2M)
+SWEEP_MHZ = (100.3, 251.7, 397.1, 612.9, 777.7, 1003.3, 1188.9, 1402.9, 1555.5, 1650.1, 1799.8)
+SWEEP_DBFS = -1.0
 HARRIS = (0.35875, 0.48829, 0.14128, 0.01168)
 
 
@@ -102,9 +108,67 @@ def capture_stream(valid, data, first, count):
     return data[frames].ravel()
 
 
+class ActiveRecorder:
+    """Keeps every generation a core model makes active, with a copy of the table pool taken at its
+    token. The active sets are never written while active, so the copy holds their contents for as
+    long as the generation lasts."""
+
+    def __init__(self, core):
+        self.core = core
+        self.cycles = [0]
+        self.history = [(core.generation, copy.deepcopy(core.tables))]
+        token = core._token
+
+        def recorded(cycle, generation, software):
+            token(cycle, generation, software)
+            self.cycles.append(cycle)
+            self.history.append((generation, copy.deepcopy(core.tables)))
+
+        core._token = recorded
+
+    def at(self, cycle):
+        index = bisect.bisect_right(self.cycles, cycle) - 1
+        if any(self.cycles[index] <= start <= cycle for start, _ in self.core.resets):
+            # a reset returns the core to a generation that is not recorded here
+            raise ValueError(f"a reset lies between the last token and cycle {cycle}")
+        generation, tables = self.history[index]
+        return generation, tables, self.core.mask_at(cycle)
+
+
+def tone_sweep(build, plant, generation, tables, mask=0, frequencies=SWEEP_MHZ, level=SWEEP_DBFS):
+    """Reports of the interleaving spurs of one generation, its tables and exclusion mask, on
+    single tones through the plant, with nothing adapting."""
+    from .core import RECORD_FRAMES, Stream
+    from .plant import Multitone, dbfs_amplitude
+
+    reports = []
+    frames = RECORD_FRAMES + 2
+    for frequency in frequencies:
+        tone = Multitone(frequency * 1e6, dbfs_amplitude(level), 0.3)
+        codes, overrange = plant.convert(tone, 0, frames * build.lanes)
+        stream = Stream(build, tables, lambda cycles: np.full(len(cycles), mask, np.int64))
+        done = stream.present(0, codes.reshape(frames, -1), np.ones(frames, bool),
+                              overrange.reshape(frames, -1), generation)
+        # the first frame lacks the frame before it, and the last one is held for the mask
+        reports.append(measure(done["z"][1:RECORD_FRAMES + 1].ravel(), build.channels,
+                               tone=frequency * 1e6))
+    return reports
+
+
+def sweep_points(case, spec, plant):
+    """Spur reports of the active generation at each sweep point of a core scenario's model run."""
+    settings = spec.get("sweep", {})
+    frequencies = settings.get("frequencies_mhz", SWEEP_MHZ)
+    level = settings.get("level_dbfs", SWEEP_DBFS)
+    for name, cycle in case.sweeps:
+        generation, tables, mask = case.active.at(cycle)
+        for report in tone_sweep(case.build, plant, generation, tables, mask, frequencies, level):
+            yield name, cycle, report
+
+
 def main():
     from .build import Build
-    from .cases import build_case, load_case
+    from .cases import CaseBuilder, build_case, load_case
     from .stimulus import read_expected
 
     parser = argparse.ArgumentParser(description="measure interleaving spurs")
@@ -114,7 +178,8 @@ def main():
     args = parser.parse_args()
 
     build = Build.parse(args.build)
-    case = build_case(build, load_case(args.case))
+    spec = load_case(args.case)
+    case = build_case(build, spec)
     if args.capture:
         valid, _, data = read_expected(args.capture, build.lanes)
     else:
@@ -125,6 +190,11 @@ def main():
         report = measure(samples, build.channels, tone=window.get("tone"))
         worst = max(worst, report.worst[2])
         print(f"{window['name']}: {report.summary()}")
+    if case.sweeps:
+        plant = CaseBuilder(build, spec).plant
+        for name, cycle, report in sweep_points(case, spec, plant):
+            worst = max(worst, report.worst[2])
+            print(f"sweep {name} (cycle {cycle}): {report.summary()}")
     print(f"worst {worst:.2f} dBFS")
 
 
