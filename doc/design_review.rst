@@ -23,9 +23,10 @@ with its fix and the test or run that covers it.
        (P, W), before it is accumulated. The shift is chosen so that no
        in-band signal up to full scale saturates any of the seven sums in any
        build or at any W.
-     - stats_dr1_w16, this case on the (4, 10) build, and stats_dr1, the
-       default build at W = 18 and a full-scale tone at W = 18 on every build
-       with no saturated sum (a long run)
+     - stats_dr1_w16, this case on the (4, 10) build. Planned and not run:
+       stats_dr1, the default build at W = 18 and a full-scale tone at
+       W = 18 on every build with no saturated sum, because each build runs
+       for hours on the RTL at W = 18
    * - DR-2
      - After convergence, a tone at 801 MHz appears at 1 MHz in every
        sub-ADC. A window spans only 163.84 cycles of that beat, so the slot
@@ -41,9 +42,13 @@ with its fix and the test or run that covers it.
        it holds for that window. The target runs include every k·fs/(2M) and
        the frequencies 1 MHz on either side, after convergence on a
        multitone.
-     - target_spur_a and target_spur_b (long runs), with the exact and
-       ±1 MHz alias frequencies, checking that no spur exceeds −70 dBFS;
-       stats_variation and stats_variation_excluded
+     - target_spur_a (long run), tones from 100 to 900 MHz with 399, 400,
+       401, 799, 800 and 801 MHz after convergence on a multitone, and
+       case3_alias (long run), a tone at 800.012256 MHz, both checking that
+       no spur exceeds −70 dBFS; stats_variation and
+       stats_variation_excluded. Planned and not run: target_spur_b, tones
+       from 1000 to 1800 MHz with 1199, 1200, 1201, 1599, 1600 and
+       1601 MHz, because it runs for several hours on the RTL
    * - DR-3
      - A table swap of channel 3 waits for its check while windows are
        invalid. Meanwhile the table program of channel 4, or an APB preload
