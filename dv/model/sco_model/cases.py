@@ -249,7 +249,10 @@ class CaseBuilder:
         elif kind == "multitone":
             frequencies = np.asarray(spec["frequencies_mhz"], dtype=float) * 1e6
             phases = self.rng.uniform(0, 2 * np.pi, len(frequencies))
-            analog = Multitone(frequencies, dbfs_amplitude(spec.get("level_dbfs", -12.0)), phases)
+            if "phases" in spec:
+                phases = np.asarray(spec["phases"], dtype=float)
+            level = np.asarray(spec.get("level_dbfs", -12.0), dtype=float)
+            analog = Multitone(frequencies, dbfs_amplitude(level), phases)
         elif kind == "noise":
             analog = BandNoise(spec.get("low_mhz", 5.0) * 1e6, spec.get("high_mhz", 1800.0) * 1e6,
                                spec.get("level_dbfs", -12.0), int(self.rng.integers(1 << 31)))
