@@ -255,7 +255,9 @@ class CaseBuilder:
             analog = Multitone(frequencies, dbfs_amplitude(level), phases)
         elif kind == "noise":
             analog = BandNoise(spec.get("low_mhz", 5.0) * 1e6, spec.get("high_mhz", 1800.0) * 1e6,
-                               spec.get("level_dbfs", -12.0), int(self.rng.integers(1 << 31)))
+                               spec.get("level_dbfs", -12.0), int(self.rng.integers(1 << 31)),
+                               period=1 << spec.get("period_log2", 17),
+                               gap=SAMPLE_RATE / (2 * build.channels) if spec.get("alias_gap") else None)
         else:
             raise StimulusError(f"unknown signal kind {kind}")
         lanemap = spec.get("lanemap")
@@ -454,6 +456,7 @@ class CaseBuilder:
                 self.spur_limit = float(measure["spur_limit_dbfs"])
             measure = None
         step = {key: value for key, value in step.items() if key != "measure"}
+        start = self.cycle
         target = len([d for d in self.decisions() if d < self.cycle]) + self._window_count(step)
         while True:
             points = self.decisions()
@@ -466,7 +469,8 @@ class CaseBuilder:
                 # until settle 0 shows, so the step ends exactly at a decision point
                 self._emit(32, {key: value for key, value in step.items() if key != "gaps"})
         if step.get("sweep"):
-            self.sweeps.append((str(step["sweep"]), self.cycle))
+            passed = [d for d in self.decisions() if start <= d < self.cycle]
+            self.sweeps += [(f"{step['sweep']} window {index + 1}", d) for index, d in enumerate(passed)]
 
     def _step_at_decision(self, step):
         # the inner steps act in cycle d + offset of the next decision point d

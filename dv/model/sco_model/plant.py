@@ -28,13 +28,16 @@ class Multitone:
 class BandNoise:
     # random tones on the grid sample_rate / period, exact at any delay, so the noise repeats
     # every period samples; its level is the rms relative to a full-scale sine
-    def __init__(self, low, high, level, seed, sample_rate=SAMPLE_RATE, period=1 << 17):
+    def __init__(self, low, high, level, seed, sample_rate=SAMPLE_RATE, period=1 << 17, gap=None):
         self.period = period
         step = sample_rate / period
         first = max(1, int(np.ceil(low / step)))
         last = min(period // 2 - 1, int(np.floor(high / step)))
         rng = np.random.default_rng(seed)
         self.bins = np.arange(first, last + 1)
+        if gap:
+            # a bin on a multiple of gap is a line that every channel sees at a fixed phase
+            self.bins = self.bins[self.bins % int(round(gap / step)) != 0]
         weights = rng.normal(size=len(self.bins)) + 1j * rng.normal(size=len(self.bins))
         rms = dbfs_amplitude(level) / np.sqrt(2.0)
         self.weights = weights * rms / np.sqrt(np.sum(np.abs(weights) ** 2) / 2.0)

@@ -115,3 +115,27 @@ def test_recorder_takes_the_generation_and_tables_active_at_a_point():
     core.resets.append((400, 420))
     with pytest.raises(ValueError):
         recorder.at(500)
+
+
+def test_recorder_follows_the_core_model():
+    from sco_model.core import CoreModel
+
+    build = Build(4, 10)
+    core = CoreModel(build, keep_output=False)
+    recorder = ActiveRecorder(core)
+    generation, tables, mask = recorder.at(0)
+    assert generation == core.generation and mask == 0
+    assert tables is not core.tables
+
+
+def test_alias_gap_leaves_no_constant_per_channel():
+    from sco_model.build import SAMPLE_RATE
+    from sco_model.plant import BandNoise
+
+    period = 1 << 17
+    indices = np.arange(period)
+    plain = BandNoise(5e6, 1800e6, -9.0, 3, period=period).sample(indices, 0.0, SAMPLE_RATE)
+    gapped = BandNoise(5e6, 1800e6, -9.0, 3, period=period, gap=SAMPLE_RATE / 32).sample(
+        indices, 0.0, SAMPLE_RATE)
+    assert np.abs(plain.reshape(-1, 16).mean(axis=0)).max() > 1e-3
+    assert np.abs(gapped.reshape(-1, 16).mean(axis=0)).max() < 1e-9
