@@ -9,6 +9,7 @@ from .generation import Generation, StimulusError
 from .pipeline import DRAIN, FLIP_GUARD, LOCK_GUARD, Exclude, Pipeline
 from .plant import BandNoise, Multitone, Plant, dbfs_amplitude, reference_errors
 from .period import SOLVE_FRAMES, TAP_LATENCY, decision_points
+from .spur import ActiveRecorder
 from .core_stimulus import Capture, ExcludeClear, HistRead, HistWrite, LogOverflowClear, LogPop
 from .stimulus import (Apb, CfgSet, Comment, Ctrl, FaultClear, Flip, Frame, Gen, OverrangeClear, Ready, Reset,
                        ShadowWrite, StuckThreshold, SwReq, TableClear, TableLock, TableRead, TableVerify,
@@ -71,6 +72,8 @@ class Case:
     window_tone: float = None
     spur_limit: float = None
     window_measure: bool = False
+    sweeps: list = field(default_factory=list)
+    active: object = None
 
 
 class RandomCodes:
@@ -205,6 +208,7 @@ class CaseBuilder:
         # cycles of the next frame at every signal change and at every change of the dead set
         self.signal_marks = []
         self.dead_marks = [(0, tuple(self.plant.dead))]
+        self.sweeps = []
 
     def _plant(self, spec):
         build = self.build
@@ -250,10 +254,15 @@ class CaseBuilder:
         elif kind == "multitone":
             frequencies = np.asarray(spec["frequencies_mhz"], dtype=float) * 1e6
             phases = self.rng.uniform(0, 2 * np.pi, len(frequencies))
-            analog = Multitone(frequencies, dbfs_amplitude(spec.get("level_dbfs", -12.0)), phases)
+            if "phases" in spec:
+                phases = np.asarray(spec["phases"], dtype=float)
+            level = np.asarray(spec.get("level_dbfs", -12.0), dtype=float)
+            analog = Multitone(frequencies, dbfs_amplitude(level), phases)
         elif kind == "noise":
             analog = BandNoise(spec.get("low_mhz", 5.0) * 1e6, spec.get("high_mhz", 1800.0) * 1e6,
-                               spec.get("level_dbfs", -12.0), int(self.rng.integers(1 << 31)))
+                               spec.get("level_dbfs", -12.0), int(self.rng.integers(1 << 31)),
+                               period=1 << spec.get("period_log2", 17),
+                               gap=SAMPLE_RATE / (2 * build.channels) if spec.get("alias_gap") else None)
         else:
             raise StimulusError(f"unknown signal kind {kind}")
         lanemap = spec.get("lanemap")
@@ -264,10 +273,12 @@ class CaseBuilder:
             self._run_step(step)
         self._idle(DRAIN + 8)
         self._guard_flips()
+        if "sweep" in self.spec:
+            self.sweeps.append(("end", self.cycle))
         return Case(name=self.spec["name"], build=self.build, level=self.level, seed=self.seed,
                     commands=self.commands, measures=self.measures, snapshots=self.snapshot_changes,
                     window_tone=self.window_tone, spur_limit=self.spur_limit,
-                    window_measure=self.window_measure)
+                    window_measure=self.window_measure, sweeps=self.sweeps)
 
     def _run_step(self, step):
         handler = getattr(self, f"_step_{step.get('do', 'traffic')}", None)
@@ -450,6 +461,7 @@ class CaseBuilder:
                 self.spur_limit = float(measure["spur_limit_dbfs"])
             measure = None
         step = {key: value for key, value in step.items() if key != "measure"}
+        start = self.cycle
         target = len([d for d in self.decisions() if d < self.cycle]) + self._window_count(step)
         while True:
             points = self.decisions()
@@ -461,6 +473,9 @@ class CaseBuilder:
             else:
                 # until settle 0 shows, so the step ends exactly at a decision point
                 self._emit(32, {key: value for key, value in step.items() if key != "gaps"})
+        if step.get("sweep"):
+            passed = [d for d in self.decisions() if start <= d < self.cycle]
+            self.sweeps += [(f"{step['sweep']} window {index + 1}", d) for index, d in enumerate(passed)]
 
     def _step_at_decision(self, step):
         # the inner steps act in cycle d + offset of the next decision point d
@@ -1252,6 +1267,8 @@ def build_case(build, spec):
         core.snapshot_changes = case.snapshots
         core.measure_tone = case.window_tone
         core.measuring = case.window_measure
+        if case.sweeps:
+            case.active = ActiveRecorder(core)
         core.run(case.commands)
         case.expected = core.expected()
         case.core = core
