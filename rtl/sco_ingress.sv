@@ -83,12 +83,23 @@ module sco_ingress
     end
   end
 
-  // The code register also holds the previous valid code for the run counters, so it loads on
-  // valid frames only.
-  always_ff @(posedge clk_i) begin
-    if (in_valid_q) begin
+  // The frame's control fields are reset, so no unknown channel or flag reaches the units behind
+  // before the first valid frame. The code register also holds the previous valid code for the
+  // run counters, so these registers load on valid frames only.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_ovr_q <= '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        out_chan_q[lane] <= chan_t'(lane % NUM_CHANNELS);
+      end
+    end else if (in_valid_q) begin
       out_ovr_q  <= in_ovr_q;
       out_chan_q <= out_chan_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_q) begin
       out_code_q <= in_code_q;
     end
   end
