@@ -8,12 +8,17 @@ set output_min 50
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
+set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set_input_delay -max $input_max -clock clk $inputs
+set_input_delay -min $input_min -clock clk $inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
 # the reset only drives the asynchronous inputs of the two-flop synchronizer,
 # whose release is timed from its own flops
 set_false_path -from [get_ports rst_ni]
+
+# Before placement the synchronized reset is one unbuffered net to every clear pin, so only the
+# data pins are timed until then. The layout takes this exception back after the floorplan
+# (syn/pnr/time_resets.tcl), and the reset's recovery and removal are signed off with the rest.
+set_false_path -to [all_registers -async_pins]

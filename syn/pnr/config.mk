@@ -1,0 +1,35 @@
+# layout of one reduced build of sco_top on asap7, from the synthesized netlist
+# SCO_ROOT, SCO_NETLIST and SCO_BUILD_TAG come from the make target
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = sco_top
+export DESIGN_NICKNAME  = sco_top_$(SCO_BUILD_TAG)
+
+export SYNTH_NETLIST_FILES = $(SCO_NETLIST)
+export SDC_FILE            = $(SCO_ROOT)/syn/constraints.sdc
+
+# macros of the RAM wrapper
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 10 10
+
+# slow and fast corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION  = 35
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.55
+
+export NUM_CORES ?= 3
+
+# hooks
+export POST_FLOORPLAN_TCL    = $(SCO_ROOT)/syn/pnr/time_resets.tcl
+export POST_FINAL_REPORT_TCL = $(SCO_ROOT)/syn/pnr/signoff.tcl

@@ -1,0 +1,35 @@
+# sign-off figures of the routed layout, one name and value a line, from the extracted parasitics
+
+set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+# slack at each corner
+foreach corner $::env(CORNERS) {
+  puts $report "setup_worst_slack $corner [worst_slack -max -corner $corner]"
+  puts $report "setup_tns $corner [total_negative_slack -max -corner $corner]"
+  puts $report "hold_worst_slack $corner [worst_slack -min -corner $corner]"
+  puts $report "hold_tns $corner [total_negative_slack -min -corner $corner]"
+}
+puts $report "setup_violations [sta::endpoint_violation_count max]"
+puts $report "hold_violations [sta::endpoint_violation_count min]"
+
+# signal nets with two or more pins and no wire
+set block [ord::get_db_block]
+set signal_nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] ne "SIGNAL" } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins < 2 } {
+    continue
+  }
+  incr signal_nets
+  if { [$net getWire] eq "NULL" || [$net getWire] eq "" } {
+    incr unrouted
+  }
+}
+puts $report "signal_nets $signal_nets"
+puts $report "unrouted_nets $unrouted"
+
+close $report
