@@ -95,6 +95,13 @@ formal: | build
 	    failed=$$((failed+1)); fi; \
 	done; echo "$$((total-failed)) passed, $$failed failed"; test $$failed -eq 0
 
+# layout sign-off of a reduced build, outside continuous integration; the steps are in
+# tools/tools.mk, and every check runs even after a failed one
+pnr: | build
+	@status=0; $(MAKE) pnr-synth && $(MAKE) pnr-layout || status=1; \
+	for step in pnr-report pnr-eqcheck pnr-gates pnr-xstart; do $(MAKE) $$step || status=1; done; \
+	test $$status -eq 0
+
 mutants:
 	$(VERILATOR_CACHE) python3 dv/mutants/run.py --jobs $(NPROC)
 

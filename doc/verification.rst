@@ -1256,3 +1256,23 @@ code k is the difference of the residual INL of codes k and k − 1. The
 measured codes are those that the table program excited (above ``EXC_MIN``
 and ``ENS_MIN``). The target is met when the RMS residual DNL is below
 0.1 LSB for every sub-ADC.
+
+Gate level and reset from X
+---------------------------
+
+``make pnr`` runs two simulations beside the layout. The synthesized netlist
+of the laid-out build (8 lanes, 4 channels, 10-bit codes) runs ``tb_top`` on
+the ``top_identity`` scenario, four-state from X, with the platform's cell
+models without timing and the macros by the models in ``rtl/asap7/models``.
+The reference model writes the vectors at that lane count
+(``dv/gates/vectors.py``), because every build of the test list has 32
+lanes.
+
+``tb_xstart`` holds the reset for eight cycles while every register, RAM word
+and data input is unknown. Only the reset, ``adc_valid_i``, ``psel_i``,
+``penable_i`` and ``m_axis_tready_i`` are driven. For 400 cycles after the
+reset ends, ``m_axis_tvalid_o``, ``m_axis_tuser_o``, ``pready_o``,
+``pslverr_o`` and ``irq_o`` must be known. It runs four-state with no random
+start, on the RTL of the shipped build and on the routed netlist of the
+laid-out one. A copy of the RTL with the resets of ``irq_raw_q`` and
+``irq_enable_q`` removed fails it.
