@@ -14,6 +14,10 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
+
+# Halos of 2 um left the router short of room at the RAM pins. Note that the macro placer also
+# narrows the halo between neighbouring macros (gaps of about 1 um were seen at 10 um), and the
+# router's remaining M4 spacing faults lie at those edges.
 export MACRO_PLACE_HALO = 10 10
 
 # slow and fast corners
