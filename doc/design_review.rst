@@ -195,8 +195,7 @@ with its fix and the test or run that covers it.
        Otherwise the window is invalid (``LOG_WINDOW_SPREAD``) and the mask
        is unchanged. Under this tone the other slots' powers differ by a
        factor of 29.
-     - case2_tone400 (a long run, a listed known issue: the dead channel of
-       its second part is judged out of band first); dead_exclusion for the
+     - case2_tone400 (a long run) and dead_tone400; dead_exclusion for the
        exclusion itself
    * - DR-16
      - A −1 dBFS tone at 800.012256 MHz beats 1.004 times in each half
