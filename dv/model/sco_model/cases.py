@@ -18,6 +18,7 @@ from .tables import MONOTONE_LIMIT, WRITER_APB, WRITER_SOLVER
 
 WRITERS = {"solver": WRITER_SOLVER, "apb": WRITER_APB}
 PICOSECOND = 1e-12
+ACTION_COMMIT = 1
 ACTION_TABLE = 2
 RAMP_MARK = "ramp of every code"
 LOG_FAULTS = range(0x30, 0x36)
@@ -209,6 +210,7 @@ class CaseBuilder:
         self.signal_marks = []
         self.dead_marks = [(0, tuple(self.plant.dead))]
         self.sweeps = []
+        self.interferer_spans = []
 
     def _plant(self, spec):
         build = self.build
@@ -473,6 +475,8 @@ class CaseBuilder:
             else:
                 # until settle 0 shows, so the step ends exactly at a decision point
                 self._emit(32, {key: value for key, value in step.items() if key != "gaps"})
+        if step.get("interferer"):
+            self.interferer_spans.append((start, self.cycle - 1))
         if step.get("sweep"):
             passed = [d for d in self.decisions() if start <= d < self.cycle]
             self.sweeps += [(f"{step['sweep']} window {index + 1}", d) for index, d in enumerate(passed)]
@@ -1111,8 +1115,28 @@ def check_expectations(build, spec, builder, core):
         if shown:
             problems.append(f"exclusion mask {shown[0][1]:x} from cycle {shown[0][0]}")
 
+    for code, count in expect.get("log_counts", []):
+        seen = sum(entry == code for entry, _ in written)
+        if seen != count:
+            problems.append(f"{seen} log entries {code:02x}, {count} expected")
+    for code, chan in expect.get("log_entries", []):
+        if (code, chan) not in written:
+            problems.append(f"no log entry {code:02x} with channel {chan}")
+    if "window_reason" in expect:
+        problems += check_window_reasons(core, expect["window_reason"])
+    if "window_reasons" in expect:
+        seen = [0 if record.verdict.valid else record.verdict.reason for record in core.windows]
+        if seen != list(expect["window_reasons"]):
+            problems.append(f"window reasons {[f'{code:02x}' for code in seen]}, "
+                            f"{[f'{code:02x}' for code in expect['window_reasons']]} expected")
+
     if expect.get("dead_bound"):
         problems += check_dead_bound(builder, core)
+
+    if expect.get("interferer_invalid"):
+        problems += check_interferer(builder, core)
+    if expect.get("interferer_valid"):
+        problems += check_interferer(builder, core, valid=True)
 
     if "double_link" in expect:
         problems += check_double_link(build, core, int(expect["double_link"]))
@@ -1133,6 +1157,48 @@ def check_expectations(build, spec, builder, core):
     twin = spec.get("twin")
     if twin:
         problems += compare_twin(build, spec, core, twin)
+    return problems
+
+
+def check_window_reasons(core, spec):
+    # every window from the given one on has the same verdict, 0 for valid
+    first = int(spec.get("from", 0))
+    reason = int(spec["reason"])
+    judged = core.windows[first:]
+    if not judged:
+        return [f"no window from window {first}"]
+    problems = []
+    for record in judged:
+        seen = 0 if record.verdict.valid else record.verdict.reason
+        if seen != reason:
+            problems.append(f"window {record.period.index} has reason {seen:02x}, {reason:02x} expected")
+    return problems
+
+
+def check_interferer(builder, core, valid=False):
+    # every window whose accumulation meets a frame of the interferer is invalid and commits
+    # nothing, or with valid set is valid, for a case where the interferer cannot be seen
+    spans = [(first + TAP_LATENCY, last + TAP_LATENCY) for first, last in builder.interferer_spans]
+    if not spans:
+        return ["no interferer step in the scenario"]
+    problems = []
+    held = 0
+    for record in core.windows:
+        period = record.period
+        if not any(first <= period.window_last and period.accum_first <= last for first, last in spans):
+            continue
+        held += 1
+        if valid:
+            if not record.verdict.valid:
+                problems.append(f"window {period.index} holds the interferer and has reason "
+                                f"{record.verdict.reason:02x}")
+            continue
+        if record.verdict.valid:
+            problems.append(f"window {period.index} holds the interferer and is valid")
+        if record.outcome.event.action in (ACTION_COMMIT, ACTION_TABLE):
+            problems.append(f"window {period.index} holds the interferer and commits at cycle {period.decision}")
+    if not held:
+        problems.append("no window holds the interferer")
     return problems
 
 
