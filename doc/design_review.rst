@@ -294,7 +294,7 @@ with its fix and the test or run that covers it.
        outcome the requirement asks for. The limit is stated in the
        specification. After the exclusion the next windows are judged as
        before.
-     - not covered by a test
+     - eighth_phase
    * - DR-23
      - Gaussian traffic at W = 10 with channel 5 dead from power-up. The slot
        powers scatter by about 4 % and the slot means by about 13 LSB, so
@@ -305,7 +305,7 @@ with its fix and the test or run that covers it.
        window (W = 16), and the specification states that below W = 14 the
        exclusion of a dead channel under random traffic can come late or
        not at all.
-     - not covered by a test
+     - dead_gaussian_short
    * - DR-24
      - Channel 5 passes its signal at a gain of 0.13 to 0.3. It is not a
        dead candidate (below 1/64 of the largest power), and its pairs and
@@ -316,7 +316,7 @@ with its fix and the test or run that covers it.
        whose aliases quiet a few slots pass as valid, and a lower
        ``DEAD_SHIFT`` would make the windows of tones near k·fs/(2M)
        invalid. The gain range is stated in the specification.
-     - not covered by a test
+     - weak_channel
    * - DR-25
      - In the 4-way build a second dead channel, or a dead channel next to
        an excluded one, leaves no pair or no triple clear of the candidates.
@@ -326,14 +326,14 @@ with its fix and the test or run that covers it.
      - The window is invalid for spread with the channel of the lowest
        candidate. No fault is raised, because a tone at a multiple of fs/8
        can make a healthy slot a candidate in the same way.
-     - not covered by a test
+     - dead_second
    * - DR-26
      - ``DEAD_SHIFT`` = 0 makes every slot but the largest a candidate,
        so every window is out of band (formerly every channel but one was
        excluded).
      - low
      - ``DEAD_SHIFT`` = 0 turns the dead test off, so D is empty.
-     - not covered by a test
+     - dead_shift_off
    * - DR-27
      - Reasons 5 and 12 share ``LOG_WINDOW_EXCLUSION``. A window invalid
        for an exclusion by software followed by one that excludes a dead
@@ -341,7 +341,7 @@ with its fix and the test or run that covers it.
        codes are compared.
      - low
      - Window entries compare log codes.
-     - not covered by a test
+     - exclusion_log_code
    * - DR-28
      - In the 4-way build channels 0 and 1 are excluded and the exclusion
        fault is cleared by software, so I = {2, 3}, P1 holds one pair and P3
@@ -350,7 +350,7 @@ with its fix and the test or run that covers it.
      - low
      - None. The case needs software to resume calibration with half of a
        4-way converter excluded, after the fault that reports it.
-     - not covered by a test
+     - interferer_two_excluded
    * - DR-29
      - After convergence channel 5 dies at 500 code LSB or more from
        mid-scale. Through the second and third taps of the differentiator
@@ -375,7 +375,7 @@ with its fix and the test or run that covers it.
        excluded channel predates it and serves the stuck exclusion as well.
        Taking the test over the filled stream instead changes every
        exclusion scenario and is listed as a known issue.
-     - not covered by a test
+     - interferer_excluded (fails, known issue)
    * - DR-31
      - The agreement text named the neighbor set N, which is also the
        resolution.

@@ -662,13 +662,14 @@ Calibration tests
 ~~~~~~~~~~~~~~~~~
 
 These tests cover the statistics, histogram, solver, coefficient and health
-units. In the Testbench column, top is the top level, and ``coef``,
-``solver`` and ``hist`` are the unit testbenches in ``dv/tb``, which drive
-their unit alone. A calibration test at the top level runs twice from one
-scenario file: on ``tb_core.sv``, with the configuration and software requests
-driven at the core's ports, and as its twin ``top_<name>`` on
-``tb_core_top.sv``, with every core input written through the APB (see `Core
-scenarios at the top level`_). ``stats_exact``, ``stats_dr1``,
+units. In the Testbench column, top is the top level, core is ``tb_core.sv``
+without a twin, and ``coef``, ``solver`` and ``hist`` are the unit
+testbenches in ``dv/tb``, which drive their unit alone. A calibration test
+at the top level runs twice from one scenario file: on ``tb_core.sv``, with
+the configuration and software requests driven at the core's ports, and as
+its twin ``top_<name>`` on ``tb_core_top.sv``, with every core input written
+through the APB (see `Core scenarios at the top level`_). ``stats_exact``,
+``stats_dr1``,
 ``stats_variation``, ``period_timing``, ``decision_rows``, ``limiter``,
 ``solver_exact``, ``invariants``, ``retire_parity``, ``hist_unit``,
 ``table_eligibility``, ``stuck_exclusion``, ``freeze_bound``,
@@ -935,6 +936,65 @@ The window is 2^12 frames unless the line states otherwise.
        top, the log entry read through ``LOG_HEAD``, ``INVALID_COUNT``
        counting every window of the tone, ``FAULT`` and ``EXCLUDE`` clear and
        ``IRQ_RAW`` with ``WINDOW`` and ``LOG`` alone
+   * - ``dead_second``
+     - core
+     - (4, 10), W = 10, channels 1 and 3 dead from power-up under in-band
+       tones, then channel 3 alive until channel 1 is excluded, then channel 3
+       dead again beside the excluded channel
+     - the windows with two candidates, and those with a candidate beside the
+       excluded channel, invalid with ``LOG_WINDOW_SPREAD`` and the channel of
+       the lowest candidate (1, then 3), channel 1 excluded in between, and no
+       fault
+   * - ``weak_channel``
+     - core
+     - W = 10, channel 5 at a gain of 0.2 under the multitone of target 1
+     - every window invalid with ``LOG_WINDOW_OUT_OF_BAND``, one log entry,
+       no exclusion and no fault
+   * - ``dead_shift_off``
+     - core
+     - the scenario of ``core_dead_exclusion`` (W = 10, ``OOB_RATIO`` = 1023)
+       with ``DEAD_SHIFT`` = 0
+     - the dead channel not excluded, no ``LOG_WINDOW_SPREAD``,
+       ``LOG_WINDOW_EXCLUSION`` or ``LOG_EXCLUDE_DEAD`` entry, every window
+       valid and no fault
+   * - ``exclusion_log_code``
+     - core
+     - W = 10, one channel dead from power-up under a tone, its ``EXCLUDE``
+       bit cleared by software in the middle of the fourth window
+     - the fourth window invalid for the mask change and the fifth excluding
+       the channel again, with two ``LOG_WINDOW_EXCLUSION`` entries in all
+       (none for the fifth window) and two ``LOG_EXCLUDE_DEAD`` entries
+   * - ``interferer_excluded``
+     - core
+     - (4, 10), W = 10, channel 1 stuck and excluded, then an interferer at
+       exactly 3.2 GHz (fs/4) over in-band tones, at the phase that puts no
+       second difference into the one triple clear of channel 1
+     - every window that holds the interferer invalid, with no commit at its
+       decision point. Known issue: these windows read 0.14 over the two pairs
+       and one triple that remain, so they are valid and gain and skew commit
+   * - ``interferer_two_excluded``
+     - core
+     - (4, 10), W = 10, channels 0 and 1 stuck one after the other, the
+       exclusion fault cleared by software, then an interferer at 3.1 GHz
+       over in-band tones
+     - both channels excluded with one ``LOG_FAULT_EXCLUSION`` entry, and every
+       window with the interferer valid, because one pair and no triple remain
+       and the out-of-band test reads 0 > 0
+   * - ``eighth_phase``
+     - core
+     - (4, 10), W = 10, channel 1 dead from power-up under a −6 dBFS tone at
+       exactly 1.6 GHz (fs/8), then in-band tones with an interferer at exactly
+       3.2 GHz
+     - the windows of the tone invalid with ``LOG_WINDOW_OUT_OF_BAND`` and
+       nothing excluded, the first window with the interferer excluding
+       channel 1, and the next window valid
+   * - ``dead_gaussian_short``
+     - core
+     - W = 10, Gaussian traffic at −12 dBFS from 108 MHz to 1794 MHz with
+       channel 5 dead from power-up
+     - the first window invalid with ``LOG_WINDOW_SPREAD`` and channel 5,
+       channel 5 excluded by the second verdict, one window after the bound
+       that holds at W = 16, then valid windows and no fault
    * - ``case3_alias``
      - top
      - W = 16, convergence on the multitone of target 1, then a −1 dBFS tone at
