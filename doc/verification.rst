@@ -218,7 +218,9 @@ Unit tests
        filled and full log, counter clears and reads, commits at a decision
        point and ended by their token, a fault or the start of adaptation,
        ownership and its hand-over by a fault, the spare lock, a verify pass,
-       lane map applies, bank reads, snapshot copies and histogram captures.
+       lane map applies, an apply taken at the edge of the software token
+       that carries a waiting commit, bank reads, snapshot copies and
+       histogram captures.
        PRDATA, PSLVERR, ``irq_o`` and every core-side request are checked.
        Builds (16, 12), (8, 12) and (4, 10).
    * - ``regs_spare_hold``
@@ -228,6 +230,13 @@ Unit tests
        2^(N−1) + 3 cycles of the pass, the longest stall of the table port,
        with its wait states and the request held until the port takes it.
        Builds (16, 12) and (4, 10)
+   * - ``regs_taken_apply``
+     - exists
+     - the ``taken_apply`` group of ``regs_race`` alone: ``CMD.COMMIT``
+       waits, and a ``MAP_APPLY`` write is taken one cycle before, at and one
+       cycle after the ``sw_taken_i`` pulse. The token clears the commit and
+       the apply only if the apply waited in the cycle before the pulse.
+       Build (4, 10)
 
 Datapath tests
 ~~~~~~~~~~~~~~
@@ -560,9 +569,15 @@ after reset is loaded before any access can change it.
    * - ``top_dead_tone400``
      - exists
      - ``core_dead_tone400`` through the register file
+   * - ``top_dead_unjudged``
+     - exists
+     - ``core_dead_unjudged`` through the register file
    * - ``top_retire_parity``
      - exists
      - ``core_retire_parity`` through the register file
+   * - ``top_retire_overrun``
+     - exists
+     - ``core_retire_overrun`` through the register file
    * - ``top_table_eligibility``
      - exists
      - ``core_table_eligibility`` through the register file
@@ -877,6 +892,12 @@ The window is 2^12 frames unless the line states otherwise.
        valid bit cleared and delta 0 on the channel's lanes, the refresh queued
        and served first, and the queue entry cleared when the new table is
        confirmed
+   * - ``retire_overrun``
+     - top
+     - W = 10, a parity flip in a software table of channel 2, and an overrun
+       whose fault arrives in the cycle after the decision point of the retire
+     - ``LOG_TABLE_RETIRE`` written while the overrun fault waits, then
+       ``LOG_FAULT_OVERRUN``, and the release after ``FAULT`` is cleared
    * - ``ownership_abort``
      - top
      - ``ADAPT_EN`` cleared and set, bypass bits and faults during window
@@ -935,6 +956,12 @@ The window is 2^12 frames unless the line states otherwise.
        top, the log entry read through ``LOG_HEAD``, ``INVALID_COUNT``
        counting every window of the tone, ``FAULT`` and ``EXCLUDE`` clear and
        ``IRQ_RAW`` with ``WINDOW`` and ``LOG`` alone
+   * - ``dead_unjudged``
+     - top
+     - W = 10, build (4, 10), channels 1 and 3 dead under a tone, so that
+       every pair and every triple touches a dead candidate
+     - every window after the channels die invalid with
+       ``LOG_WINDOW_SPREAD`` and channel 1, nothing excluded and no fault
    * - ``case3_alias``
      - top
      - W = 16, convergence on the multitone of target 1, then a −1 dBFS tone at

@@ -901,6 +901,46 @@
           $sformatf("table request presented for %0d cycles", req_count[REQ_TABLE]));
   endtask
 
+  // MAP_APPLY taken at the edge of a software token that carries a waiting commit
+  task automatic taken_apply_race(int offset);
+    longint k;
+    longint t;
+    bit kept;
+    result_t result;
+    scene = $sformatf("MAP_APPLY and sw_taken_i with CMD.COMMIT waiting, %s", offset_name(offset));
+    reset_dut();
+    write_ok(ADDR_MAP_SHADOW0, M >= 8 ? 32'h7654_3201 : 32'h0000_3201);
+    write_ok(ADDR_COEF_SEL, 32'h1);
+    write_ok(ADDR_CMD, commit_word(1'b0));
+    step(4);
+    check(sw_req_o.commit, "commit not presented");
+    clear_requests();
+    k = cycle + 1;
+    t = k + 1 + offset;
+    fork
+      begin
+        at_cycle(k);
+        access(1'b1, ADDR_MAP_APPLY, 32'h1, 1'b0, result);
+      end
+      pulse_taken(t);
+    join
+    step(2);
+    check(!sw_req_o.commit, "commit still presented after the token");
+    check(req_count[REQ_MAP_APPLY] > 0, "apply never presented");
+
+    // the token clears the apply only when it already waited in the cycle before the pulse
+    kept = req_first[REQ_MAP_APPLY] > t - 1;
+    check(sw_req_o.map_apply === kept,
+          $sformatf("apply first presented in cycle %0d, token in cycle %0d, apply %s",
+                    req_first[REQ_MAP_APPLY], t, sw_req_o.map_apply ? "kept" : "cleared"));
+  endtask
+
+  task automatic case_taken_apply();
+    foreach (OFFSETS[o]) begin
+      taken_apply_race(OFFSETS[o]);
+    end
+  endtask
+
   // MAP_APPLY with a token in flight and a decision point while it waits
   task automatic case_map_apply();
     data_t swapped;
@@ -1125,7 +1165,7 @@
     string names[$];
     names = '{"w1c", "fault_clear", "log", "counters", "commit_check", "commit_end", "commit_rules", "ownership",
               "ownership_fault", "spare_lock_rise", "ctrl_fault", "spare_lock", "spare_unlock", "spare_verify",
-              "spare_hold", "map_apply", "coef_read", "snap", "hist"};
+              "spare_hold", "map_apply", "taken_apply", "coef_read", "snap", "hist"};
     foreach (names[index]) begin
       if (only != "" && only != names[index]) begin
         continue;
@@ -1149,6 +1189,7 @@
         "spare_verify": case_spare_verify();
         "spare_hold": case_spare_hold();
         "map_apply": case_map_apply();
+        "taken_apply": case_taken_apply();
         "coef_read": case_coef_read();
         "snap": case_snap();
         default: case_hist();
