@@ -59,7 +59,8 @@ Built and tested:
   wrap into the next frame, lag-1 and lag-2 products, second-difference
   energy, over-range count), products rounded by a shift fixed per (P, W), a
   piecewise-linear Hann taper from block sums, block variation flags, half
-  and full snapshots copied in one cycle, and one read port for four readers.
+  and full snapshots copied in one cycle, and one read port for four readers
+  that grants a waiting software read within 4093 cycles.
 - Period sequencer: settle, accumulation of 2^W frames (W from 10 to 18),
   a solve slot of 4096 cycles and a decision point on frames fixed by the
   configuration and frame validity.
@@ -76,7 +77,9 @@ Built and tested:
   schedule, the residual-spread metric, decision rows 1 to 10, the check
   with confirmation and rollback for a worse metric, a time-out or a
   cancellation, retire on a parity error, software tokens for bypass, lane
-  map, shadow commit and spare commit, and the spare lock.
+  map, shadow commit and spare commit, and the spare lock. A waiting shadow
+  commit takes the limiters from the solver, so its token keeps the bound of
+  `doc/core.rst`.
 - Histogram unit: P lane RAMs and an ensemble RAM of 2^N 32-bit counters,
   two counters a word, each a read-modify-write pipeline at one increment a
   cycle with forwarding at every distance and saturation; runs cleared at
@@ -92,9 +95,16 @@ Built and tested:
   round robin), eligibility after a fixed credit of solver time, the verify
   check before it, table swaps alternating with coefficient commits, the
   spare lock, rollback of a swap, drops on exclusion, freeze and ownership,
-  and the refresh of retired tables.
+  and the refresh of retired tables, where a queued channel leaves the
+  channel choice while its own run, table or swap check is under way.
 - Health: window verdict reasons 1 to 12 in their order, presented at solve
-  slot cycle 1023; dead channels with the agreement rule, stuck channels from
+  slot cycle 1023. Dead candidates are found from the slot variances first,
+  and the saturation, clipping and out-of-band tests leave out the sums that
+  touch them, so a dead channel under in-band broadband traffic is excluded
+  within the bound of `doc/health.rst` while an interferer above fs/6 still
+  invalidates the window. The other slots must agree in power (the
+  candidates' neighbours within twice the limit), so a tone near k·fs/(2M)
+  excludes nothing. Stuck channels from
   the ingress counters, the exclusion mask with its effects on every
   estimate, the metric, runs and waiting tables; run verdicts; the six faults
   and freeze within 3 cycles; the 32-entry fault log with overflow.
@@ -128,28 +138,33 @@ default build is (16, 12).
 
 ## Building and testing
 
-The test command is `make ci`. It runs `make lint`, `make test`, `make elab`
-and `make formal` side by side, then `make mutants` once `make test` has
-finished, and prints the reports in that order, each failed step followed by
-a `FAIL make <step>` line. `.ci/run` installs what is missing and calls it.
-`dv/run_tests.py` builds each testbench once per build, starts a run as soon
-as its build and vectors exist, and keeps vectors in `build/vector_cache/`
-under a hash of the model, scenario, build and level. Verilator's C++ goes
-through ccache in `build/ccache/`. The tools are Verilator 5.052, slang 11,
+The test command is `make ci`. It runs `make formal`, `make lint`, `make
+elab` and `make test` side by side, then `make coverage` and `make mutants`
+once `make test` has finished, and prints the reports in the order lint,
+test, elab, formal, coverage, mutants, each failed step followed by a `FAIL
+make <step>` line. `.ci/run` installs what is missing and calls it. The
+number of jobs follows `nproc` and the free memory. `dv/run_tests.py` builds
+each testbench once per build with line and cover point coverage, starts a
+run as soon as its build and vectors exist (the longest chains first), and
+keeps vectors in `build/vector_cache/` under a hash of the model, scenario,
+build and level. A calibration scenario runs on the core testbench under one
+simulator and on the top-level twin under the other (doc/verification.rst,
+"Simulators"). Verilator's C++ goes through ccache in `build/ccache/`. The tools are Verilator 5.052, slang 11,
 Yosys 0.69 with SymbiYosys, Python 3.11 with NumPy and pytest, and the four
 tools listed in `tools/README.rst`.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the six builds (16,12), (8,12), (4,12), (16,10), (16,14), (4,10) |
-| `make test` | the model's own tests in four processes, beside every test of `dv/tests/tests.toml` not marked long, under Verilator (random initial state) and the simulator |
+| `make test` | the model's own tests in up to four processes, beside every test of `dv/tests/tests.toml` not marked long, under Verilator (random initial state, coverage on) and the simulator |
 | `make elab` | synthesis reads the whole design on every build and refuses latches, loops, undriven and multiply driven nets |
-| `make formal` | the six proofs in `formal/`, side by side, each within 10 minutes |
-| `make mutants` | the mutant table of the units whose tests pass |
-| `make coverage` | line, branch and cover point coverage over the test list, with the exclusions of `dv/coverage/exclusions.toml` (outside CI, see Known issues) |
+| `make formal` | the seven proofs in `formal/`, each within 10 minutes |
+| `make mutants` | the mutant table of the units whose tests pass; a run stops at its first failing check |
+| `make coverage` | merges the coverage data of `make test` and fails below 90% of lines or branches, on an unhit cover property or plan cover point, and on an exclusion without a reason or one that matches nothing (`dv/coverage/exclusions.toml`) |
 | `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 (hours, outside CI) |
 | `make model-targets` | the model's closed loop for targets 1 and 2 at W = 16, three plant seeds at (16, 12) and one at (8, 12) and (4, 12) (outside CI) |
 | `make synth` | synthesis of `sco_top`, or of `SYNTH_TOP`, at the slow corner (outside CI) |
+| `make pnr` | synthesis and layout of the 8-lane, 4-channel, 10-bit build of `sco_top` from `syn/pnr/config.mk` and `syn/constraints.sdc` at the slow and fast corners, the report check, the equivalence check of the routed netlist, a gate-level test against the model's vectors and the reset check from an unknown state (outside CI; see Known issues) |
 
 ## Measured results
 
