@@ -467,6 +467,13 @@ runs the same scenario file on ``tb_core.sv``. The window is 2^12 frames
      - ``ADAPT_EN`` cleared in the cycle of one write of a solver table
        program, which aborts the program with the write in flight and
        drops its table, on ``tb_core`` alone because the write is internal
+   * - ``table_program_exclusion``
+     - exists
+     - channel 0 excluded by the stuck rule in the middle of the spare
+       writes of its table program at W = 10, which drops the job, aborts
+       the program and clears the spare, then the run of channel 1 armed at
+       the next decision point with its table swapped and confirmed, build
+       (4, 10), on ``tb_core`` alone because the abort is internal
    * - ``case3_alias_w12``
      - exists
      - ``core_case3_alias`` at W = 12 on ``tb_core``: 16 windows on the
