@@ -17,7 +17,7 @@ SYNTH_LIBS = \
 SYNTH_TOP ?= sco_top
 SYNTH_DONT_USE = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 
-.PHONY: pnr-synth pnr-layout pnr-report pnr-eqcheck pnr-gates pnr-xstart
+.PHONY: pnr-synth pnr-layout pnr-report pnr-equivalence pnr-gates pnr-xstart
 
 synth: | build
 	mkdir -p build/synth
@@ -69,7 +69,7 @@ PNR_EQ ?= $(PNR_DIR)/eq
 PNR_EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_EQ_BUDGET ?= 3600
 
-pnr-eqcheck:
+pnr-equivalence:
 	rm -rf $(PNR_EQ) && mkdir -p $(PNR_EQ)/in
 	gatesyn ref --top sco_top $(addprefix --lib ,$(SYNTH_LIBS)) --findings $(PNR_EQ)/in/findings.txt \
 	  -o $(PNR_EQ)/in/ref.v +incdir+rtl $(PNR_DEFINES) $(SYN_FILES) > $(PNR_EQ)/ref.log 2>&1
