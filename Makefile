@@ -100,7 +100,7 @@ formal: | build
 # tools/tools.mk, and every check runs even after a failed one
 pnr: | build
 	@status=0; $(MAKE) pnr-synth && $(MAKE) pnr-layout || status=1; \
-	for step in pnr-report pnr-eqcheck pnr-gates pnr-xstart; do $(MAKE) $$step || status=1; done; \
+	for step in pnr-report pnr-equivalence pnr-gates pnr-xstart; do $(MAKE) $$step || status=1; done; \
 	test $$status -eq 0
 
 mutants:
