@@ -327,7 +327,11 @@ def main():
     missing = []
     for name, test, data in expected:
         if not data.exists():
-            missing.append(name)
+            if "known_issue" in test:
+                # a listed known issue fails in make test already, and its data stays out
+                print(f"NOTE {name}: no coverage file, listed known issue", flush=True)
+            else:
+                missing.append(name)
             continue
         try:
             read_points(data)
