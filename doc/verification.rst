@@ -1335,10 +1335,11 @@ and is listed in the report with the tests expected to reach it.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` over the data files of the 162 Verilator runs
-of the list, left by one ``make test`` in which every run passed. In that run
-the five tests of `Windows`_ still ran at W = 12, and the top-level twins
-also ran under Verilator. Points are counted after the exclusions.
+Measured by ``make coverage`` over the data files of the Verilator runs of
+one clean-clone ``make ci``, in which every run of the list passed but for
+``interferer_excluded``, a listed known issue whose vectors are refused by the
+model and which leaves no data file. Points are counted after the
+exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -1348,28 +1349,21 @@ also ran under Verilator. Points are counted after the exclusions.
      - Hit
      - Goal
    * - line points
-     - 876 of 879 (99.7%)
+     - 899 of 900 (99.9%)
      - 90%
    * - branch points
-     - 1053 of 1060 (99.3%)
+     - 1078 of 1086 (99.3%)
      - 90%
    * - cover properties of the RTL and the testbenches
-     - 136 of 149
+     - 151 of 151, and 4 excluded as unreachable
      - every one
    * - plan cover points
-     - 24 of 27
+     - 28 of 28
      - every one
 
-The plan cover points not hit are the window bypass, window spread and rail
-run log codes, the spread verdict, and the ownership change with a solver
-write in flight. The other cover properties not hit are the rail run
-verdict of ``sco_health``, a fault after a retire and a lost window
-in the log, a saturated histogram bin, a saturated low sum of a statistics
-slot, a register request taken at the edge of a new one, a solver table
-write waiting on the lock, and the table port stall of the register
-testbench. Three exclusions match points that were hit: the defaults of the
-two phase decoders of ``sco_period`` (taken before the first reset, from the
-random initial state) and the short-run arm of ``sco_hist``.
+The two defaults of the phase decoders of ``sco_period`` are hit, but only
+before the first reset, from the random initial state, so they stay
+excluded and the check notes the hits.
 
 Mutants
 -------

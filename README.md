@@ -169,7 +169,8 @@ tools listed in `tools/README.rst`.
 ## Measured results
 
 Synthesis figures are the synthesis tool's estimate of layout at the ASAP7
-slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
+slow corner (RVT) for a 2.5 ns clock. The layout of the reduced build does
+not pass yet (see Known issues).
 
 | Figure | Value | Measured by |
 |---|---|---|
@@ -179,124 +180,156 @@ slow corner (RVT) for a 2.5 ns clock. No placement or routing was run.
 | target 2 on the RTL, W = 16, default coefficients, plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame, run to 1.31 million cycles | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; every frame and event equal to the model | `make test-long` (`target_convergence_237`, `_1013`, `_1787`) |
 | target 1 on the RTL, part a: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running, 4.7 million cycles | worst interleaving spur −80.0 dBFS over the 52 records; every frame and event equal to the model | `make test-long` (`target_spur_a`) |
 | DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −80.4 dBFS over the 16 records | `make test-long` (`case3_alias`) |
+| the same alias case at W = 12 | worst interleaving spur −80.3 dBFS (10.3 dB below the target), no bad commit | `make test` (`case3_alias_w12`) |
+| dead channel under the eight-tone multitone at the reset configuration, from power-up and after convergence (also 1000 LSB above mid-scale); with an interferer above fs/6; under a −1 dBFS tone at 400 MHz + 20 Hz | excluded within the bound of `doc/health.rst` (first verdict from power-up, second verdict after a later death); nothing excluded while the interferer is present or under the 400 MHz tone; every target scenario fails on any exclusion | `make test` (`dead_broadband`, `dead_broadband_converged`, `dead_with_interferer`, `dead_tone400` and their top-level twins), `make test-long` (`case2_tone400`, 8,988,092 checks) |
 | targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M) | worst spur −81.8, −85.4 and −81.9 dBFS on seeds 1 to 3 at (16, 12), −78.8 dBFS at (8, 12) and −75.5 dBFS at (4, 12) on seed 1, below −70 dBFS from the first window on. The gains absorb the second-order skew term at the traffic's frequencies, which keeps the 4-way builds below −70 dBFS where exact coefficients alone reach −68.8 dBFS | `make model-targets` |
-| mutants (30 rows, one line each, drawn with `shuf`, in the datapath, statistics, histogram, solver, coefficient, health and register units) | 29 killed by a failing check, 1 waived as unreachable (M20, a microcode shift base the ROM never selects), none survived otherwise | `make mutants` |
+| mutants (30 rows, one line each, drawn with `shuf`, in the datapath, statistics, histogram, solver, coefficient, health, register and table loop units; the row on the solver's unused shift base left with its line) | 30 killed by a failing check, none waived, none survived | `make mutants` |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
 | a commit never mixes banks: token spacing, stable pending generation, whole-bank commits, exact rollback, one generation per frame in every stage | proved, k-induction depth 4, base case 4 cycles, `sco_period`, `sco_coef` and `sco_datapath` at L = 8, M = 4, N = 4 | `make formal` |
 | an invalid window never commits, no commit while a check is pending | proved, k-induction depth 4, base case 4 cycles, `sco_period` and `sco_coef` at M = 4, N = 4 with the full window and solve slot | `make formal` |
 | target 4 on the RTL, (4, 10) build, −13 dBFS multitone off the 1 MHz grid, plant code levels with 0.35 LSB RMS of DNL, one table per channel from a run of 2^18 samples, measured on the output with offset, gain and skew bypassed against the plant's levels | residual DNL 0.054, 0.045, 0.048 and 0.052 LSB RMS for channels 0 to 3, over the 376 to 388 codes the traffic excites, against 0.1 | `make test-long` (`target_dnl`) |
-| synthesis of `sco_top`, (16, 12) | worst slack +31 ps (met), 802,372 cells, 151,522 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 252,738 µm² of which 131,643 µm² macros | `make synth` |
-| synthesis of `sco_health`, `sco_hist`, `sco_tloop` and `sco_regs` alone | met with 14, 100, 662 and 44 ps to spare | `make synth SYNTH_TOP=<unit>` |
+| target 4 on the RTL, as above with a triangle-wave multitone at 0.97 of full scale and `DISTINCT_MIN` at reset | residual DNL 0.082, 0.092, 0.088 and 0.081 LSB RMS for channels 0 to 3 (before correction 0.35), over 943, 927, 913 and 943 of 1024 codes with at least 64 counts (1010, 989, 977 and 1002 hit), no rail code | `make test-long` (`target_dnl_wide`) |
+| target 4 on the RTL at W = 14, −13 dBFS multitone | residual DNL 0.055, 0.049, 0.045 and 0.053 LSB RMS | `make test` (`target_dnl_short`) |
+| synthesis of `sco_top`, (16, 12) | worst slack +57 ps (met), 814,045 cells, 153,145 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 254,398 µm²; ten high-fanout nets left to the layout for buffering | `make synth` |
+| gate-level test: the synthesized netlist of the 8-lane, 4-channel, 10-bit build from an unknown state, with the kit's cell models and the project's macro models, against the model's vectors of `top_identity` at 8 lanes | 1488 checks passed, 0 failed | `make pnr` (`pnr-gates`) |
+| reset from an unknown state with no initial values: every control output of `sco_top` known after reset | passes on the RTL at (16, 12) and on the routed netlist of the reduced build | `make pnr` (`pnr-xstart`) |
+| synthesis of `sco_health`, `sco_hist`, `sco_tloop` and `sco_regs` alone, before the dead-channel verdict and the refresh queue change | met with 14, 100, 662 and 44 ps to spare | `make synth SYNTH_TOP=<unit>` |
 | solver table program, worst case from the microcode | 59,511 (N = 10), 237,687 (N = 12) and 950,391 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
 | each histogram increment lands exactly once, forwarding included | proved, k-induction depth 16, base case 16 cycles, `sco_hist` at L = 8, M = 4, N = 4 | `make formal` |
 | every fault reaches freeze within 3 cycles of its source | proved, k-induction depth 6, base case 6 cycles, the fault slice of `sco_health` at L = 8, M = 4, N = 4 with every source free | `make formal` |
+| the statistics' read port grants a software read that has waited 4093 cycles before any hardware reader | proved, k-induction depth 6, base case 6 cycles, `sco_stats_port` with every request free; the same property runs as an assertion in every testbench that holds the statistics | `make formal` |
 | ownership of the shadow bank, spare set and histogram RAMs while adaptation runs, each software request cleared exactly once, every APB access within its wait states | proved, k-induction depth 8, base case 8 cycles, `sco_regs` at L = 8, M = 4, N = 4 with every input free; every proved property also runs as a concurrent assertion in the testbenches | `make formal` |
-| line and branch coverage of the RTL over the 60 tests `make test` held before the top-level twins were added (122 runs) | lines 876 of 879 (99.7%), branches 1049 of 1060 (99.0%) against 90%; 85 of 97 cover properties hit at that time | `make coverage` |
+| line, branch and cover point coverage of the RTL over the Verilator runs of `make test` | lines 899 of 900 (99.9%), branches 1078 of 1086 (99.3%) against 90%; 151 of 151 cover properties hit and 4 excluded with their reasons; 28 of 28 plan cover points hit | `make coverage` |
+| `.ci/run` on a clean clone, pinned to six cores while the two-core run below used the other two | 32 min 19 s: lint 12 of 12, model tests 435 passed (4 skipped on purpose, 2 expected failures), 383 testbench runs passed and 0 failed (2 runs of a listed known issue), elab 6 of 6, formal 7 of 7, mutants 30 of 30. The coverage step of that run failed on two faults of the check itself (a known-issue test without data, an exclusion of a point Verilator does not make), which were fixed; the fixed check passes on that run's data | `.ci/run` |
 | synthesis of `sco_datapath`, tables on `fakeram7_2048x39`, before the skew passes' exclusion fill | 269,506 cells, 45,158 of them flip-flops, met with 15 ps to spare | `make synth SYNTH_TOP=sco_datapath` |
-| synthesis of `sco_stats` | 372,181 cells, 84,264 of them flip-flops, met with 28 ps to spare | `make synth SYNTH_TOP=sco_stats` |
+| synthesis of `sco_stats`, before the read port's grant bound | 372,181 cells, 84,264 of them flip-flops, met with 28 ps to spare | `make synth SYNTH_TOP=sco_stats` |
 | synthesis of `sco_solver`, scratch on 16 `fakeregfile_128x64`, before the table program | 33,169 cells, 4,676 of them flip-flops, met with 33 ps to spare | `make synth SYNTH_TOP=sco_solver` |
 | solver window program, worst case from the microcode | done by solve slot cycle 3376 (M = 16), 2105 (M = 8), 1477 (M = 4) against 3583, with 16·M port stalls assumed | `rtl/gen/sco_solver_ucode_gen.py`, checked by an assertion in every `make test` run |
 | interleaving spurs with exact coefficients and no loop, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −70.1 dBFS (M = 16 and 8), −68.8 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
 
 ## Known issues
 
+- The out-of-band test leaves out every sum that touches an excluded
+  channel. In the 4-way build it then keeps two pairs and one triple, and an
+  interferer at exactly fs/4 can read as in band, so gain and skew (and, with
+  other phases, offset) commit under it (design review DR-30, high). The test
+  `interferer_excluded` fails on the model for this reason and is listed as a
+  known issue in `dv/tests/tests.toml`. Judging the band on the stream with
+  the excluded channel filled from its neighbours would close it, but changes
+  every exclusion scenario, and is not done. This is a coefficient corruption
+  under an interferer, so the block is not released while it stands.
+- The new dead-channel verdict has stated limits, each with a test that
+  shows the specified outcome: in the 4-way build a tone at a multiple of
+  fs/8 is judged from its local phase (`eighth_phase`, DR-22); below W = 14,
+  Gaussian traffic can delay the exclusion (`dead_gaussian_short`, DR-23); a
+  weak channel with a gain of about 0.13 to 0.3 (up to 0.6 in the 4-way
+  build) leaves every window out of band with no exclusion and no fault
+  (`weak_channel`, DR-24); a double failure in the 4-way build is reported as
+  spread and raises no fault (`dead_second`, `dead_unjudged`, DR-25); and with
+  two channels of a 4-way build excluded and the fault cleared, an interferer
+  passes as valid (`interferer_two_excluded`, DR-28).
+- The spur check on the coefficients that broadband traffic commits misses
+  target 1 on the model's run (the testbench checks every token of the RTL
+  against that run, so the RTL commits the same coefficients). After 16
+  windows at W = 16 of flat band noise with no lines on k·fs/(2M), the gains
+  and skews keep errors of up to 0.24% and 0.32 ps in a first-harmonic
+  pattern across the channels, which leaves −58.8 dBFS at 1.8 GHz and
+  −65.4 dBFS at 100 MHz (`case1_broadband_line_free`). With the band noise of
+  `case1_broadband` and `case4_gaussian`, which repeats every 2^17 samples and
+  has lines at 800 and 1600 MHz, the loop commits the per-channel bias of the
+  repeated samples and the worst spur is −43.3 and −45.4 dBFS
+  (`case1_broadband_spurs`, `case4_gaussian_spurs`). The three are long tests
+  listed as known issues; their RTL runs were not made. The eight-tone traffic
+  of targets 1 and 2 stays below −70 dBFS (results above).
+- Target 1 is measured on the RTL from 100 to 900 MHz and on the model's
+  closed loop with four traffic tones, and target 2 on the RTL with one plant
+  seed. Not run, because each takes hours on the RTL: `target_spur_b`
+  (900 MHz to 1.8 GHz with the loop), every k·fs/(2M) and k·fs/M in the band
+  ±1 MHz, the fixed +4, 0, −4, 0 ps pattern with the loop (no scenario yet),
+  the (8, 12) and (4, 12) builds on the RTL, five plant seeds and the fixed
+  error patterns for target 2, `stats_dr1` at W = 18, `table_eligibility_w14`,
+  the `_all` unit runs, the `_full` runs of the scenarios that `make test`
+  takes at W = 10, and the long top-level twins other than `top_target_dnl`
+  and `top_case2_tone400`. `make model-targets` was not run again after its
+  sweep took the core's own tables, so its figures above are from before that
+  change.
+- `make pnr` does not pass. The 8-lane, 4-channel, 10-bit build of `sco_top`
+  was chosen because it is the smallest the RTL takes (the solver's table
+  budget is defined for N = 10, 12 and 14), and it still synthesizes to
+  240,148 cells. Its detailed route ends with 3,235 violations, most on M4 at
+  the edges of macros that the macro placer put about 1 µm apart despite the
+  halo, so extraction and the sign-off timing at the two corners did not run.
+  After global route the estimated timing met at both corners (setup +75 ps
+  at the slow corner, hold +0.65 ps at the fast corner). The equivalence
+  check of the routed netlist and of the synthesized netlist gave no answer
+  within 1,031 and 2,702 seconds, which counts as a failure. Placing the
+  macros explicitly is the next step. The gate-level test and the reset check
+  from an unknown state pass (results above).
+- Before buffering, the netlist's own timing had 2145 endpoints below zero
+  (worst −655 ps, on the solver's write-back select, the statistics' slope
+  operand and the APB write data that reaches all 34 table macros in one
+  cycle). These nets were not changed, and the reduced layout showed no setup
+  violation after global route.
 - The top-level twins run the calibration scenarios through the register
   file with a few adaptations to the bus, listed in `dv/tb/README.rst`: a
   twin first runs one period with the reset configuration, accesses that the
   core scenario makes once a cycle are spread to the rate of the APB, and
-  `hwrite` steps are left out because `HIST_DATA` is read only. The readback
-  at the end of a twin masks `STATUS.PHASE` and the busy bits, and does not
-  read `COMMIT_COUNT`, `TABLE_COUNT`, `ROLLBACK_COUNT`, `STUCK`, `PARITY`,
-  `OVR_COUNT`, `SPARE_STATUS`, `SNAP_WINDOW` or `MAP_SHADOW*`. The long twins
-  other than `top_target_dnl` were not run. The datapath content reaches the
-  top through software only where software can set it: a skew of −32768 and a
-  gain of 262143 cannot be committed, and `top_monotone` checks its ramps
-  with the skew correction bypassed.
+  `hwrite` steps are left out because `HIST_DATA` is read only. The final
+  readback reads every register that a read returns without side effects;
+  `SNAP_LO`, `SPARE_RDATA` and `HIST_DATA` are left out because each read
+  issues a port request. Fields whose model value changes within 4 cycles of
+  the read, `STATUS.SOLVER_BUSY` in the solve slot, `STATUS.TABLE_BUSY` while
+  a table job is armed but not started (the specification does not say
+  whether such a job counts), and `SPARE_STATUS` other than `LOCKED` while a
+  table program runs are masked, as `dv/tb/README.rst` lists. The datapath
+  content reaches the top through software only where software can set it: a
+  skew of −32768 and a gain of 262143 cannot be committed, and `top_monotone`
+  checks its ramps with the skew correction bypassed.
 - The datapath scenarios `dp_counters` and `dp_excluded` have no scenario of
   their own at the top; the counters are read through the APB by
   `top_overrange` and `top_regs_counters`, and an exclusion by
   `top_stuck_exclusion`.
-- `case2_tone400` fails (listed as a known issue in `dv/tests/tests.toml`).
-  Under the 400 MHz tone the windows are invalid for spread and nothing is
-  excluded, as specified, but the dead channel of its second part, under a
-  broadband multitone, makes its windows out of band (reason 10) at the reset
-  `OOB_RATIO`, so the dead-channel test never runs and the channel is not
-  excluded. A dead channel is excluded only under low-frequency traffic or
-  with `OOB_RATIO` raised (`dead_exclusion` does the latter). This is a weakness
-  of the verdict order, not of the test.
-- Long runs not made for this change: `table_eligibility_w14`, `target_spur_b`,
-  `case4_gaussian`, `stats_dr1` and the `_all` unit runs. `case6_stuck` ran on the RTL at the core
-  (3,344,580 checks passed, skew error 0.006 ps RMS) but not as its top twin.
-- Target 1 is measured on the RTL from 100 to 900 MHz and on the model's
-  closed loop with four traffic tones and a sweep that avoids the exact
-  k·fs/(2M) frequencies, and target 2 on the RTL with one plant seed, not yet
-  with the five seeds, the eight-tone traffic, the fixed error patterns and
-  the alias frequencies of the verification plan. `case1_broadband` and
-  `case4_gaussian` compare with the model only: the model cannot yet apply the
-  active coefficients to the measurement tones, so their spur checks are not
-  made.
 - The skew pattern +4, 0, −4, 0 ps at (16, 12) gave −66.8 dBFS at 1.8 GHz with
   exact coefficients and no gain compensation; with the loop the gains absorb
   the second-order skew term at the frequencies of the traffic, but this
   fixed pattern is not yet measured with the loop.
-- The synthesis figures are the synthesis tool's estimate of layout. Before
-  buffering, the netlist's own timing has 2145 endpoints below zero (worst
-  −655 ps, on wide unbuffered nets: the solver's write-back select, the
-  statistics' slope operand, and the APB write data that reaches all 34
-  table macros in one cycle). The layout flow (`make pnr`), the equivalence
-  check of netlists and the gate-level test are not set up.
 - `target_dnl` generates the tones at frequencies off the 1 MHz grid: whole-MHz
   tones repeat every 3,200 samples of a channel in the (4, 10) build and leave
   0.21 LSB RMS of DNL. It sets `DISTINCT_MIN` to 256, because the −13 dBFS
   multitone hits about 540 codes per channel against the reset 2^(N−1) = 512
-  only just; the table scenarios do the same.
-- A channel queued for a refresh is armed again at its own refresh's
-  eligibility point, because the queue clears only at the confirmation, which
-  costs one run.
-- A software shadow commit that arrives while the solver's limits still run
-  (adaptation stopped after solve slot cycle 3584) starts its own limits only
-  when those end, which can delay its token by up to 6M + 69 cycles more than
-  `doc/core.rst` gives.
+  only just; the table scenarios do the same. `target_dnl_wide` keeps the
+  reset `DISTINCT_MIN`, and its triangle-wave multitone excites at least 64
+  counts on 89.2% to 92.1% of each channel's codes, just under the 90% aimed
+  at on channel 2.
 - Saturation of the 32-bit over-range counters and of the histogram counters
   is checked only in the model's own tests and, for the histogram, by the
-  proof's induction, because no legal run reaches it.
-- Calibration plan weaknesses found while writing the specification: the
-  alias gating has no margin at W = 12; a tone below about −40 dBFS within a
-  few kHz of k·fs/M is absorbed as offsets; a dead channel together with a
-  tone near k·fs/(2M) invalidates every window without a fault; the table
-  loop can worsen INL on Gaussian input and needs a broadband signal.
+  proof's induction, because no legal run reaches it; the histogram's
+  saturation cover point is excluded from coverage for that reason.
+- Calibration plan weaknesses found while writing the specification: a tone
+  below about −40 dBFS within a few kHz of k·fs/M is absorbed as offsets, and
+  the table loop can worsen INL on Gaussian input and needs a broadband
+  signal. A dead channel together with a tone near k·fs/(2M) invalidates
+  every window without a fault; `doc/health.rst` says how software recognizes
+  it, and `dead_tone400` shows the log and counters it sees.
 - The coefficient unit's own testbench (`dv/tb/coef`) has a reference
   written by the unit's designer, which follows the RTL's structure. The
   independent check of that unit is the core-level and top-level tests
-  against the model. The reference shared the defect fixed in this change (a
-  shadow commit's token in the cycle after a decision point, where its limits
-  start again), which `top_commit` found against the model.
-- The proof of the register file and a simulation assertion assume that the
-  snapshot port grants the software reader within 4093 cycles, which gives
-  the 4096 wait states of `SNAP_LO`. `doc/core.rst` does not state that bound
-  for the hardware readers.
-- Coverage does not run in CI yet. `make coverage` builds every testbench a
-  second time with coverage and runs the whole list again, which doubles the
-  test step; it was run once over the 60 tests before the top-level twins
-  (figures above). At that time 12 cover properties were not hit (among them
-  the spread verdict, the rail and few-codes run verdicts, the verify fault
-  and the spare and snapshot ports held waiting), and the ownership change
-  with a solver table write in flight and four log codes (`window_bypass`,
-  `window_spread`, `run_few_codes`, `run_rail`) are still reached by no test
-  in the list. Verilator counts no case item or `if` arm whose statement is a
-  function `return`, so those points are excluded by a pattern.
-- The arithmetic fault is raised by legal data in one case only: the dead and
-  stuck tests exclude the last two included channels at one edge
-  (`fault_arith`); `doc/estimators.rst` states it.
-- CI takes 53 minutes 47 seconds on a clean clone with 8 cores (`.ci/run`:
-  lint 12 of 12, model tests 388 passed with 2 listed expected failures and 4
-  register-scenario builds skipped on purpose because those scenarios are
-  long and run on the (4, 10) build only, 456 testbench runs passed and 0
-  failed, elab 6 of 6, formal 6 of 6, mutants 30 of 30), against the half
-  hour it aims at once every unit runs at the top level. The test step takes
-  43 minutes of it, most of that the top-level twins under both simulators;
-  the mutants follow it with 11 minutes. Coverage would add a second set of
-  builds and runs (see above).
-- `tb_core_top` repeats parts of `tb_core` and `tb_top` (the parity flag
-  check, the signal declarations and the reading of `apb.txt`), which belong
-  in the testbench packages.
+  against the model.
+- The arithmetic fault is raised by legal data in one case only: the dead
+  test excludes one channel and the stuck test every other included channel
+  at one edge (`fault_arith`); `doc/estimators.rst` states it.
+- The point "ownership change with a solver write in flight" is reached by
+  `owner_write_core`, which stops adaptation in the one cycle of a write;
+  a change in the table program's timing would move that cycle.
+- The spare port held for a whole verify pass cannot be reached through the
+  APB (the next access comes at least two cycles after the `VERIFY` write),
+  so it is covered by the register file's own testbench (`regs_spare_hold`).
+- The testbenches' reset sequencing in `plan()` of `sco_bench` and
+  `sco_core_bench` is still written twice.
+- CI time: the clean-clone run above took 32 min 19 s on six cores, which
+  is over the half hour aimed at for eight cores (by its processor time of
+  about 182 minutes, eight cores would take about 25 minutes, not measured).
+  A run pinned to two cores was started beside it and had not finished when
+  this was written (see the two-core row above); by processor time it needs
+  at least 91 minutes, close to the 100 aimed at. The test step is most of
+  it (152 processor-minutes), then the mutants (22) and lint (6).
