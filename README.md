@@ -182,7 +182,7 @@ not pass yet (see Known issues).
 | DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −80.4 dBFS over the 16 records | `make test-long` (`case3_alias`) |
 | the same alias case at W = 12 | worst interleaving spur −80.3 dBFS (10.3 dB below the target), no bad commit | `make test` (`case3_alias_w12`) |
 | dead channel under the eight-tone multitone at the reset configuration, from power-up and after convergence (also 1000 LSB above mid-scale); with an interferer above fs/6; under a −1 dBFS tone at 400 MHz + 20 Hz | excluded within the bound of `doc/health.rst` (first verdict from power-up, second verdict after a later death); nothing excluded while the interferer is present or under the 400 MHz tone; every target scenario fails on any exclusion | `make test` (`dead_broadband`, `dead_broadband_converged`, `dead_with_interferer`, `dead_tone400` and their top-level twins), `make test-long` (`case2_tone400`, 8,988,092 checks) |
-| targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M) | worst spur −81.8, −85.4 and −81.9 dBFS on seeds 1 to 3 at (16, 12), −78.8 dBFS at (8, 12) and −75.5 dBFS at (4, 12) on seed 1, below −70 dBFS from the first window on. The gains absorb the second-order skew term at the traffic's frequencies, which keeps the 4-way builds below −70 dBFS where exact coefficients alone reach −68.8 dBFS | `make model-targets` |
+| targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M), measured through the coefficients and the tables that the loop has committed | target 2 met from the first window in every run. Worst spur after 16 windows −74.1, −74.6 and −74.6 dBFS on seeds 1 to 3 at (16, 12) and −72.0 dBFS at (8, 12); at (4, 12) −75.2 dBFS until the table loop's first swaps, then −61.9 dBFS, a miss (see Known issues) | `make model-targets` |
 | mutants (30 rows, one line each, drawn with `shuf`, in the datapath, statistics, histogram, solver, coefficient, health, register and table loop units; the row on the solver's unused shift base left with its line) | 30 killed by a failing check, none waived, none survived | `make mutants` |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
 | a commit never mixes banks: token spacing, stable pending generation, whole-bank commits, exact rollback, one generation per frame in every stage | proved, k-induction depth 4, base case 4 cycles, `sco_period`, `sco_coef` and `sco_datapath` at L = 8, M = 4, N = 4 | `make formal` |
@@ -241,6 +241,15 @@ not pass yet (see Known issues).
   (`case1_broadband_spurs`, `case4_gaussian_spurs`). The three are long tests
   listed as known issues; their RTL runs were not made. The eight-tone traffic
   of targets 1 and 2 stays below −70 dBFS (results above).
+- Target 1 misses on the model's closed loop in the (4, 12) build once the
+  table loop has swapped its first tables: −61.9 dBFS at 1.8 GHz (images at
+  fs/M − f and 2fs/M + f), after −75.2 dBFS before the swaps. The tables are
+  built from −13 dBFS traffic that excites only the middle codes, and a
+  −1 dBFS tone then meets per-channel residuals that differ between the
+  channels. The (8, 12) build drops from −78.8 to −72.0 dBFS (an offset image)
+  at its first swap. The sweep applies the tables only since this version,
+  so the earlier figures of `make model-targets` did not show it. A fix in the
+  table program (or the table loop's excitation rule) is needed.
 - Target 1 is measured on the RTL from 100 to 900 MHz and on the model's
   closed loop with four traffic tones, and target 2 on the RTL with one plant
   seed. Not run, because each takes hours on the RTL: `target_spur_b`
@@ -250,9 +259,8 @@ not pass yet (see Known issues).
   error patterns for target 2, `stats_dr1` at W = 18, `table_eligibility_w14`,
   the `_all` unit runs, the `_full` runs of the scenarios that `make test`
   takes at W = 10, and the long top-level twins other than `top_target_dnl`
-  and `top_case2_tone400`. `make model-targets` was not run again after its
-  sweep took the core's own tables, so its figures above are from before that
-  change.
+  and `top_case2_tone400`. `case6_stuck` and `top_case6_stuck` were run on
+  this version and pass (3,344,580 and 3,347,280 checks).
 - `make pnr` does not pass. The 8-lane, 4-channel, 10-bit build of `sco_top`
   was chosen because it is the smallest the RTL takes (the solver's table
   budget is defined for N = 10, 12 and 14), and it still synthesizes to
