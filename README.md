@@ -177,7 +177,7 @@ not pass yet (see Known issues).
 | input-to-output latency | 29 cycles, constant through solver commits, confirmations, rollbacks, software commits, retires, bypass, lane map changes, gaps, parity errors, an overrun, freeze and resets | `make test` (`target_latency`, and every testbench checks each frame at 29 cycles) |
 | bit-exactness against the model | every output frame, token, decision, verdict, log entry and snapshot read equal on every scenario | `make test` |
 | convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −106.6 dBFS) | `make test` (`target_convergence_short`) |
-| target 2 on the RTL, W = 16, default coefficients, plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame, run to 1.31 million cycles | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; every frame and event equal to the model | `make test-long` (`target_convergence_237`, `_1013`, `_1787`) |
+| target 2 on the RTL, W = 16, default coefficients, plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame, run to 1.31 million cycles | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; every frame and event equal to the model, nothing excluded; the same figures on this version | `make test-long` (`target_convergence_237`, `_1013`, `_1787`) |
 | target 1 on the RTL, part a: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running, 4.7 million cycles | worst interleaving spur −80.0 dBFS over the 52 records; every frame and event equal to the model | `make test-long` (`target_spur_a`) |
 | DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −80.4 dBFS over the 16 records | `make test-long` (`case3_alias`) |
 | the same alias case at W = 12 | worst interleaving spur −80.3 dBFS (10.3 dB below the target), no bad commit | `make test` (`case3_alias_w12`) |
@@ -187,7 +187,7 @@ not pass yet (see Known issues).
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
 | a commit never mixes banks: token spacing, stable pending generation, whole-bank commits, exact rollback, one generation per frame in every stage | proved, k-induction depth 4, base case 4 cycles, `sco_period`, `sco_coef` and `sco_datapath` at L = 8, M = 4, N = 4 | `make formal` |
 | an invalid window never commits, no commit while a check is pending | proved, k-induction depth 4, base case 4 cycles, `sco_period` and `sco_coef` at M = 4, N = 4 with the full window and solve slot | `make formal` |
-| target 4 on the RTL, (4, 10) build, −13 dBFS multitone off the 1 MHz grid, plant code levels with 0.35 LSB RMS of DNL, one table per channel from a run of 2^18 samples, measured on the output with offset, gain and skew bypassed against the plant's levels | residual DNL 0.054, 0.045, 0.048 and 0.052 LSB RMS for channels 0 to 3, over the 376 to 388 codes the traffic excites, against 0.1 | `make test-long` (`target_dnl`) |
+| target 4 on the RTL, (4, 10) build, −13 dBFS multitone off the 1 MHz grid, plant code levels with 0.35 LSB RMS of DNL, one table per channel from a run of 2^18 samples, measured on the output with offset, gain and skew bypassed against the plant's levels | residual DNL 0.054, 0.045, 0.048 and 0.052 LSB RMS for channels 0 to 3, over the 376 to 388 codes the traffic excites, against 0.1; the same figures on this version | `make test-long` (`target_dnl`) |
 | target 4 on the RTL, as above with a triangle-wave multitone at 0.97 of full scale and `DISTINCT_MIN` at reset | residual DNL 0.082, 0.092, 0.088 and 0.081 LSB RMS for channels 0 to 3 (before correction 0.35), over 943, 927, 913 and 943 of 1024 codes with at least 64 counts (1010, 989, 977 and 1002 hit), no rail code | `make test-long` (`target_dnl_wide`) |
 | target 4 on the RTL at W = 14, −13 dBFS multitone | residual DNL 0.055, 0.049, 0.045 and 0.053 LSB RMS | `make test` (`target_dnl_short`) |
 | synthesis of `sco_top`, (16, 12) | worst slack +57 ps (met), 814,045 cells, 153,145 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 254,398 µm²; ten high-fanout nets left to the layout for buffering | `make synth` |
