@@ -179,7 +179,7 @@ not pass yet (see Known issues).
 | convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −106.6 dBFS) | `make test` (`target_convergence_short`) |
 | target 2 on the RTL, W = 16, default coefficients, plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame, run to 1.31 million cycles | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; every frame and event equal to the model, nothing excluded; the same figures on this version | `make test-long` (`target_convergence_237`, `_1013`, `_1787`) |
 | target 1 on the RTL, part a: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running, 4.7 million cycles | worst interleaving spur −80.0 dBFS over the 52 records; every frame and event equal to the model | `make test-long` (`target_spur_a`) |
-| DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −80.4 dBFS over the 16 records | `make test-long` (`case3_alias`) |
+| DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | −80.4 dBFS over the 16 records on the previous version; on this version −80.4 to −84.4 dBFS for 8 periods, then −65.7 dBFS, a miss (see Known issues) | `make test-long` (`case3_alias`) |
 | the same alias case at W = 12 | worst interleaving spur −80.3 dBFS (10.3 dB below the target), no bad commit | `make test` (`case3_alias_w12`) |
 | dead channel under the eight-tone multitone at the reset configuration, from power-up and after convergence (also 1000 LSB above mid-scale); with an interferer above fs/6; under a −1 dBFS tone at 400 MHz + 20 Hz | excluded within the bound of `doc/health.rst` (first verdict from power-up, second verdict after a later death); nothing excluded while the interferer is present or under the 400 MHz tone; every target scenario fails on any exclusion | `make test` (`dead_broadband`, `dead_broadband_converged`, `dead_with_interferer`, `dead_tone400` and their top-level twins), `make test-long` (`case2_tone400`, 8,988,092 checks) |
 | targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M), measured through the coefficients and the tables that the loop has committed | target 2 met from the first window in every run. Worst spur after 16 windows −74.1, −74.6 and −74.6 dBFS on seeds 1 to 3 at (16, 12) and −72.0 dBFS at (8, 12); at (4, 12) −75.2 dBFS until the table loop's first swaps, then −61.9 dBFS, a miss (see Known issues) | `make model-targets` |
@@ -209,6 +209,15 @@ not pass yet (see Known issues).
 
 ## Known issues
 
+- `case3_alias` (W = 16, a −1 dBFS tone at 800.012256 MHz) passed on the
+  previous version at −80.4 dBFS and fails on this one: 8 periods stay below
+  −80 dBFS, then from period 9 on the worst spur is −65.7 to −67.0 dBFS, with
+  images at k·fs/M + f. The RTL and the model agree on all 6,688,891 checks,
+  so the calibration itself now behaves differently; the images suggest a
+  table swap, as in the 4-way closed-loop miss below, but the cause was not
+  found in this version. The test is listed as a known issue.
+  `case3_alias_w12` in `make test` stays at −80.3 dBFS. `target_spur_a` was
+  started on this version and had not finished when this was written.
 - The out-of-band test leaves out every sum that touches an excluded
   channel. In the 4-way build it then keeps two pairs and one triple, and an
   interferer at exactly fs/4 can read as in band, so gain and skew (and, with
