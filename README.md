@@ -346,7 +346,10 @@ not pass yet (see Known issues).
 - CI time: the clean-clone run above took 32 min 19 s on six cores, which
   is over the half hour aimed at for eight cores (by its processor time of
   about 182 minutes, eight cores would take about 25 minutes, not measured).
-  A run pinned to two cores was started beside it and had not finished when
-  this was written (see the two-core row above); by processor time it needs
-  at least 91 minutes, close to the 100 aimed at. The test step is most of
+  A clean-clone run pinned to two cores, started beside it, had after
+  70 minutes finished lint, elab and formal, all 42 builds and about 238 of
+  the 385 testbench runs, but not the test step, coverage or mutants, so its
+  total was not measured. By processor time it needs at least 91 minutes,
+  and by its pace about two hours, over the 100 minutes aimed at and near
+  CI's two-hour limit. The test step is most of
   it (152 processor-minutes), then the mutants (22) and lint (6).
