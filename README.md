@@ -200,7 +200,7 @@ not pass yet (see Known issues).
 | the statistics' read port grants a software read that has waited 4093 cycles before any hardware reader | proved, k-induction depth 6, base case 6 cycles, `sco_stats_port` with every request free; the same property runs as an assertion in every testbench that holds the statistics | `make formal` |
 | ownership of the shadow bank, spare set and histogram RAMs while adaptation runs, each software request cleared exactly once, every APB access within its wait states | proved, k-induction depth 8, base case 8 cycles, `sco_regs` at L = 8, M = 4, N = 4 with every input free; every proved property also runs as a concurrent assertion in the testbenches | `make formal` |
 | line, branch and cover point coverage of the RTL over the Verilator runs of `make test` | lines 899 of 900 (99.9%), branches 1078 of 1086 (99.3%) against 90%; 151 of 151 cover properties hit and 4 excluded with their reasons; 28 of 28 plan cover points hit | `make coverage` |
-| `.ci/run` on a clean clone, pinned to six cores while the two-core run below used the other two | 32 min 19 s: lint 12 of 12, model tests 435 passed (4 skipped on purpose, 2 expected failures), 383 testbench runs passed and 0 failed (2 runs of a listed known issue), elab 6 of 6, formal 7 of 7, mutants 30 of 30. The coverage step of that run failed on two faults of the check itself (a known-issue test without data, an exclusion of a point Verilator does not make), which were fixed; the fixed check passes on that run's data | `.ci/run` |
+| `.ci/run` on a clean clone, pinned to six cores while a two-core run (see Known issues) used the other two | 32 min 19 s: lint 12 of 12, model tests 435 passed (4 skipped on purpose, 2 expected failures), 383 testbench runs passed and 0 failed (2 runs of a listed known issue), elab 6 of 6, formal 7 of 7, mutants 30 of 30. The coverage step of that run failed on two faults of the check itself (a known-issue test without data, an exclusion of a point Verilator does not make), which were fixed; the fixed check passes on that run's data | `.ci/run` |
 | synthesis of `sco_datapath`, tables on `fakeram7_2048x39`, before the skew passes' exclusion fill | 269,506 cells, 45,158 of them flip-flops, met with 15 ps to spare | `make synth SYNTH_TOP=sco_datapath` |
 | synthesis of `sco_stats`, before the read port's grant bound | 372,181 cells, 84,264 of them flip-flops, met with 28 ps to spare | `make synth SYNTH_TOP=sco_stats` |
 | synthesis of `sco_solver`, scratch on 16 `fakeregfile_128x64`, before the table program | 33,169 cells, 4,676 of them flip-flops, met with 33 ps to spare | `make synth SYNTH_TOP=sco_solver` |
