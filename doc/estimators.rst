@@ -487,6 +487,53 @@ the committed offsets make an 800 MHz spur at −49 dBFS. At exactly k · fs/2M
 or k · fs/M the error is not observable from the signal, and the
 plausibility checks hold the kinds that the tone disturbs.
 
+Broadband and repeating traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A signal with a continuous spectrum adds a random part to every slot
+statistic. Two of its components whose frequencies differ or add up to
+k · fs/M leave a product at k · fs/M in every slot sum. Across the slots it
+reads as a mismatch pattern of harmonic k, with a phase that changes from one
+window to the next. Its size relative to the statistic does not depend on the
+signal level and falls as 2^(−W/2). A band that ends at 1.8 GHz reaches only
+the harmonics 1 to 4 of the default build. The cumulative sum of the links
+raises the first harmonic of the skews by 1/(2 sin(π/M)), which is 2.6 at
+M = 16. Most of the skew error of a broadband run lies in that harmonic and
+shows as images at fs/M ± f. The step schedule (see :doc:`calibration`)
+averages the random part over the windows of a run, and the eight-tone
+traffic of the targets, which has no pair of components on k · fs/M, has none.
+
+Sixteen windows of W = 16 do not average it below the level of target 1. After
+16 windows of flat band noise from 5 MHz to 1.8 GHz at −9 dBFS, with no line
+on a multiple of fs/2M (``case1_broadband_line_free``), the committed gains
+and skews are off by up to 0.24% and 0.32 ps in a pattern of the harmonics 1
+to 3, and a −1 dBFS tone at 1.8 GHz shows an image at −58.8 dBFS
+(``make test-long``). The error is estimation noise and not a bias of the
+estimators. It falls only with more samples, and the 2^20 cycles of the
+convergence target hold too few of them for this traffic. The noise of this
+case also repeats every 2^24 samples, about seven and a half windows, and its
+error stops falling after that (see below). The gain error of a window also
+enters the adjacent-difference energies of both pairs of its channel, and the
+skews of a broadband run follow the gain error as well as their own noise. A
+larger ``MU_SHIFT_MAX`` lowers the error that the schedule settles at on
+broadband traffic, at the cost of a slower response to drift.
+
+Traffic that repeats every R samples gives every channel the same R/M samples
+in each window, and its random part is the same in every window. The loop then
+commits the mean, power and difference energy of that record as offsets, gains
+and skews, however many windows it runs. A spectral line on k · fs/M is the
+limit of this case. It aliases to a constant of its own phase in every
+channel, as the tone at k · fs/M above does, and unless it is strong the
+plausibility checks pass it. The block does not refuse such windows. Their
+statistics agree between the halves and from block to block exactly as those
+of a mismatch do, so no check on the window sums can tell the two apart, and a
+check that refused windows whose halves agree better than noise would also
+refuse the tone and multitone traffic of the targets. The plausibility limits
+and the bounds keep the committed values in range. Band noise that repeats
+every 2^17 samples, with lines at 800 and 1600 MHz, leaves images of a −1 dBFS
+tone up to −43.3 dBFS after 16 windows (``case1_broadband_spurs``,
+``make test-long``).
+
 Exceptions
 ~~~~~~~~~~
 
