@@ -484,8 +484,10 @@ below −78 dBFS. Without the taper and the variation test the half-window check
 alone commits offsets at 800.012256 MHz, where each half holds 1.004 beat
 cycles, the two halves agree within 0.18 LSB on a false 7.3 LSB pattern, and
 the committed offsets make an 800 MHz spur at −49 dBFS. At exactly k · fs/2M
-or k · fs/M the error is not observable from the signal, and the
-plausibility checks hold the kinds that the tone disturbs.
+or k · fs/M the error is not observable from the signal. The plausibility
+checks hold the kinds that a strong tone disturbs, and a weaker one passes
+them and is committed like a mismatch (see `Broadband and repeating
+traffic`_).
 
 Broadband and repeating traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
