@@ -21,10 +21,14 @@ SYNTH_DONT_USE = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 
 synth: | build
 	mkdir -p build/synth
-	gatesyn --top $(SYNTH_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc \
-	  --threads $(NPROC) --same-polarity $(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
-	  --stat build/synth/$(SYNTH_TOP)_cells.txt -o build/synth/$(SYNTH_TOP).v +incdir+rtl $(SYN_FILES) \
-	  > build/synth/$(SYNTH_TOP).log 2>&1; status=$$?; tail -30 build/synth/$(SYNTH_TOP).log; exit $$status
+	gatesyn tools/synth.tcl top $(SYNTH_TOP) netlist build/synth/$(SYNTH_TOP).v reports build/synth \
+	  sdc syn/constraints.sdc threads $(NPROC) include rtl $(addprefix lib ,$(SYNTH_LIBS)) \
+	  $(addprefix dont_use ,$(SYNTH_DONT_USE)) $(addprefix file ,$(SYN_FILES)) \
+	  > build/synth/$(SYNTH_TOP).log 2>&1; status=$$?; grep -E "ERROR|FLOW-04[0-6]" build/synth/$(SYNTH_TOP).log; \
+	  grep -E "^(worst|total)" build/synth/$(SYNTH_TOP)_results.txt || status=1; \
+	  test -f build/synth/$(SYNTH_TOP)_negative.txt || status=1; \
+	  echo "endpoints below zero before buffering: $$(grep -c '^Endpoint' build/synth/$(SYNTH_TOP)_negative.txt)"; \
+	  exit $$status
 
 # layout of a reduced build under OpenROAD-flow-scripts, with the router as its OpenROAD
 PNR_LANES ?= 8
