@@ -228,9 +228,12 @@ The spare carries a writer tag. It is ``WRITER_NONE`` after reset, after
 ``spare_clear_i`` and whenever a token changes the spare set. An accepted
 write sets it to the writer's tag when it was ``WRITER_NONE`` or already that
 writer's, and to ``WRITER_MIXED`` otherwise. A write accepted in the same
-cycle as a clear or a change of the spare set lands in the table, and the tag
-ends as ``WRITER_NONE``. ``spare_lock_i`` locks the spare against every
-writer, and ``spare_status_o.locked`` follows it in the same cycle.
+cycle as a clear lands in the table, and the tag ends as ``WRITER_NONE``.
+Every request reaches the macros one cycle after it is taken, and only in the
+set that is the spare in that cycle, so a write accepted in the same cycle as
+a change of the spare set is dropped, and the tag ends as ``WRITER_NONE``.
+``spare_lock_i`` locks the spare against every writer, and
+``spare_status_o.locked`` follows it in the same cycle.
 
 A token that moves the spare set changes the target of the port while the
 token frame passes the table read stage, so a request in the 32 cycles after

@@ -144,15 +144,16 @@ module sco_lutpool
   // lane read
   set_mask_t                         spare_sets;
   set_mask_t                         channel_sets;
-  logic                              port_write;
+  set_mask_t                         port_write_sets;
   logic      [LANES_PER_CHANNEL-1:0] port_copies;
   pair_t                             port_pair;
-  word_t                             port_data;
+  word_t     [         NUM_SETS-1:0] port_data;
   logic      [       NUM_TABLES-1:0] table_channel;
   logic      [       NUM_TABLES-1:0] table_enable;
   logic      [       NUM_TABLES-1:0] table_write;
   pair_t     [       NUM_TABLES-1:0] table_pair;
   word_t     [       NUM_TABLES-1:0] table_data;
+  word_t     [       NUM_TABLES-1:0] table_rdata;
 
   always_comb begin
     spare_sets   = set_mask(active_q.spare);
@@ -164,10 +165,11 @@ module sco_lutpool
       for (int unsigned k = 0; k < LANES_PER_CHANNEL; k++) begin
         table_channel[s*LANES_PER_CHANNEL+k] = channel_sets[s];
         table_enable[s*LANES_PER_CHANNEL+k]  = table_read_q[s*LANES_PER_CHANNEL+k]
-            || (spare_sets[s] && port_copies[k]);
-        table_write[s*LANES_PER_CHANNEL+k] = spare_sets[s] && port_write;
+            || (spare_sets[s] && port_copies[k]) || port_write_sets[s];
+        table_write[s*LANES_PER_CHANNEL+k] = port_write_sets[s];
         table_pair[s*LANES_PER_CHANNEL+k]    = spare_sets[s] ? port_pair
             : table_pair_q[s*LANES_PER_CHANNEL+k];
+        table_data[s*LANES_PER_CHANNEL+k] = port_data[s];
       end
     end
   end
@@ -181,8 +183,8 @@ module sco_lutpool
         .en_i   (table_enable[t]),
         .we_i   (table_write[t]),
         .addr_i (table_pair[t]),
-        .wdata_i(port_data),
-        .rdata_o(table_data[t])
+        .wdata_i(table_data[t]),
+        .rdata_o(table_rdata[t])
     );
   end
 
@@ -226,7 +228,7 @@ module sco_lutpool
         lane_word[k*NUM_CHANNELS+j] = '0;
         for (int unsigned s = 0; s < NUM_SETS; s++) begin
           lane_word[k*NUM_CHANNELS+j] = lane_word[k*NUM_CHANNELS+j]
-              | (table_data[s*LANES_PER_CHANNEL+k] & {WORD_W{read_sets_q[k*NUM_CHANNELS+j][s]}});
+              | (table_rdata[s*LANES_PER_CHANNEL+k] & {WORD_W{read_sets_q[k*NUM_CHANNELS+j][s]}});
         end
       end
     end
@@ -309,23 +311,25 @@ module sco_lutpool
       .spare_change_i(spare_change),
       .spare_sets_i  (spare_sets),
       .copies_o      (port_copies),
-      .write_o       (port_write),
+      .write_sets_o  (port_write_sets),
       .pair_o        (port_pair),
       .data_o        (port_data),
-      .table_data_i  (table_data)
+      .table_data_i  (table_rdata)
   );
 
   // assertions
   logic read_taken;
+  logic write_taken;
 
   assign read_taken = tbl_req_i.valid && tbl_ready_o && !tbl_req_i.write;
+  assign write_taken = tbl_req_i.valid && tbl_ready_o && tbl_req_i.write && !spare_lock_i;
 
   `SCO_ASSERT(pending_map_legal, !frame_i.ctl.token || map_is_permutation(tblmap_i.spare,
                                                                           tblmap_i.set_of))
   `SCO_ASSERT(active_map_permutation, map_is_permutation(active_q.spare, active_q.set_of))
   `SCO_ASSERT(table_read_not_written, (table_write & table_read_q) == '0)
   `SCO_ASSERT(only_spare_written, (table_write & table_channel) == '0)
-  `SCO_ASSERT(commit_not_written, !(spare_change && port_write))
+  `SCO_ASSERT(commit_not_written, !(spare_change && write_taken))
   `SCO_ASSERT(read_two_cycles, tbl_rsp_o.valid == ($past(read_taken, 2) && $past(rst_ni)))
   `SCO_ASSERT_KNOWN(frame_valid_known, frame_o.ctl.valid)
   `SCO_ASSERT_KNOWN(frame_token_known, frame_o.ctl.token)

@@ -19,9 +19,9 @@ module sco_lutpool_spare
     input  logic                                                 spare_change_i,
     input  logic          [         NUM_SETS-1:0]                spare_sets_i,
     output logic          [LANES_PER_CHANNEL-1:0]                copies_o,
-    output logic                                                 write_o,
+    output logic          [         NUM_SETS-1:0]                write_sets_o,
     output pair_t                                                pair_o,
-    output logic          [        2*ENTRY_W-1:0]                data_o,
+    output logic          [         NUM_SETS-1:0][2*ENTRY_W-1:0] data_o,
     input  logic          [       NUM_TABLES-1:0][2*ENTRY_W-1:0] table_data_i
 );
 
@@ -61,18 +61,50 @@ module sco_lutpool_spare
   assign tbl_refused_o = refused_q;
 
   // macro access
-  logic  reading_q;
-  pair_t verify_pair_q;
+  // Every access reaches the macros one cycle after its request, from a command register with a
+  // data register for each set, so no request drives the pins of every table. The read data is
+  // used as the macros give it, which keeps the response two cycles after the request. An access
+  // goes only to the set that is the spare when it reaches the macros, so a write is dropped
+  // rather than land in a table that lanes read.
+  logic                                reading_q;
+  pair_t                               verify_pair_q;
+  logic  [LANES_PER_CHANNEL-1:0]       read_copies;
+  logic  [LANES_PER_CHANNEL-1:0]       read_copies_q;
+  logic  [         NUM_SETS-1:0]       write_sets_q;
+  pair_t                               pair_q;
+  word_t [         NUM_SETS-1:0]       data_q;
 
   always_comb begin
     for (int unsigned k = 0; k < LANES_PER_CHANNEL; k++) begin
-      copies_o[k] = reading_q || write_taken || (read_taken && (tbl_req_i.copy == copy_t'(k)));
+      read_copies[k] = reading_q || (read_taken && (tbl_req_i.copy == copy_t'(k)));
     end
   end
 
-  assign write_o = write_taken;
-  assign pair_o  = reading_q ? verify_pair_q : tbl_req_i.pair;
-  assign data_o  = word_t'(tbl_req_i.data);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_copies_q <= '0;
+      write_sets_q  <= '0;
+    end else begin
+      read_copies_q <= read_copies;
+      write_sets_q  <= write_taken ? spare_sets_i : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reading_q || request_taken) begin
+      pair_q <= reading_q ? verify_pair_q : tbl_req_i.pair;
+    end
+    for (int unsigned s = 0; s < NUM_SETS; s++) begin
+      if (write_taken && spare_sets_i[s]) begin
+        data_q[s] <= word_t'(tbl_req_i.data);
+      end
+    end
+  end
+
+  assign copies_o     = read_copies_q;
+  assign write_sets_o = write_sets_q & spare_sets_i;
+  assign pair_o       = pair_q;
+  assign data_o       = data_q;
 
   // writer tag
   writer_e tag_d;
@@ -103,8 +135,7 @@ module sco_lutpool_spare
   logic                          first2_q;
   logic                          last2_q;
   copy_t                         copy2_q;
-  word_t [LANES_PER_CHANNEL-1:0] spare_word_d;
-  word_t [LANES_PER_CHANNEL-1:0] spare_word_q;
+  word_t [LANES_PER_CHANNEL-1:0] spare_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,24 +161,19 @@ module sco_lutpool_spare
     copy2_q  <= copy1_q;
   end
 
+  // the macros give the word in the second cycle, from the spare of the cycle before
   always_comb begin
     for (int unsigned k = 0; k < LANES_PER_CHANNEL; k++) begin
-      spare_word_d[k] = '0;
+      spare_word[k] = '0;
       for (int unsigned s = 0; s < NUM_SETS; s++) begin
-        spare_word_d[k] = spare_word_d[k]
+        spare_word[k] = spare_word[k]
             | (table_data_i[s*LANES_PER_CHANNEL+k] & {WORD_W{sets1_q[s]}});
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (read1_q || check1_q) begin
-      spare_word_q <= spare_word_d;
-    end
-  end
-
   assign tbl_rsp_o.valid = read2_q;
-  assign tbl_rsp_o.data  = entry_pair_t'(spare_word_q[copy2_q]);
+  assign tbl_rsp_o.data  = entry_pair_t'(spare_word[copy2_q]);
 
   // verify checks on one word of every copy
   entry_pair_t [LANES_PER_CHANNEL-1:0] spare_entry;
@@ -158,7 +184,7 @@ module sco_lutpool_spare
 
   always_comb begin
     for (int unsigned k = 0; k < LANES_PER_CHANNEL; k++) begin
-      spare_entry[k] = entry_pair_t'(spare_word_q[k]);
+      spare_entry[k] = entry_pair_t'(spare_word[k]);
     end
   end
 
@@ -170,7 +196,7 @@ module sco_lutpool_spare
         word_parity = word_parity ||
             (spare_entry[k][h].parity != entry_parity(spare_entry[k][h].delta));
       end
-      word_mismatch = word_mismatch || (spare_word_q[k] != spare_word_q[0]);
+      word_mismatch = word_mismatch || (spare_word[k] != spare_word[0]);
     end
     word_fall = falls(spare_entry[0][0].delta, spare_entry[0][1].delta) ||
         (!first2_q && falls(previous_q, spare_entry[0][0].delta));
@@ -300,7 +326,8 @@ module sco_lutpool_spare
 
   assign write_request = request_taken && tbl_req_i.write;
 
-  `SCO_ASSERT(write_unlocked, !(write_o && spare_lock_i))
+  `SCO_ASSERT(write_unlocked, !(write_taken && spare_lock_i))
+  `SCO_ASSERT(write_to_spare, (write_sets_q & ~spare_sets_i) == '0)
   `SCO_ASSERT(write_has_writer, !write_request || single_writer(tbl_req_i.writer))
   `SCO_ASSERT(pass_reads_alone, !(reading_q && request_taken))
   `SCO_ASSERT(pass_within_busy, !(reading_q || check1_q || check2_q) || busy_q)
