@@ -129,6 +129,12 @@ module sco_solver_exec
     return kept;
   endfunction
 
+  stage_t x3_next;
+  stage_t wb_next;
+
+  assign x3_next = abort_i ? '0 : flush_table(x2_q, table_abort_i);
+  assign wb_next = abort_i ? '0 : flush_table(x3_q, table_abort_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       x1_q  <= '0;
@@ -144,8 +150,8 @@ module sco_solver_exec
     end else begin
       x1_q <= flush_table(x1_d, table_abort_i);
       x2_q <= flush_table(x1_q, table_abort_i);
-      x3_q <= flush_table(x2_q, table_abort_i);
-      wb_q <= flush_table(x3_q, table_abort_i);
+      x3_q <= x3_next;
+      wb_q <= wb_next;
       if (issue_i) begin
         uop_q <= uop_i;
       end
@@ -190,6 +196,64 @@ module sco_solver_exec
   addr_t last_addr_q;
   word_t last_data_q;
   word_t x3_result_q;
+  word_t wb_result_q;
+  word_t product;
+
+  // The forwarding selects are compared one cycle ahead, on the next state of the stages and
+  // read addresses, so the destination compares never sit in front of the x1 adder.
+  typedef struct packed {
+    logic x3;
+    logic product;
+    logic result;
+    logic last;
+  } forward_t;
+
+  logic     x3_forwards;
+  addr_t    addr_a_next;
+  addr_t    addr_b_next;
+  addr_t    last_addr_next;
+  forward_t forward_a_d;
+  forward_t forward_b_d;
+  forward_t forward_a_q;
+  forward_t forward_b_q;
+
+  // a product is forwarded from write back only
+  function automatic forward_t forward_of(logic x3_write, addr_t x3_dest, logic wb_write,
+                                          logic wb_product, addr_t wb_dest, logic last_write,
+                                          addr_t last_addr, addr_t addr);
+    forward_t hit;
+    hit.x3      = x3_write && x3_dest == addr;
+    hit.product = wb_write && wb_product && wb_dest == addr;
+    hit.result  = wb_write && !wb_product && wb_dest == addr;
+    hit.last    = last_write && last_addr == addr;
+    return hit;
+  endfunction
+
+  always_comb begin
+    addr_a_next    = issue_i ? addr_a_i : addr_a_q;
+    addr_b_next    = issue_i ? addr_b_i : addr_b_q;
+    last_addr_next = wb_q.write ? wb_q.dest : last_addr_q;
+    x3_forwards    = x3_next.write && x3_next.op != OP_MUL;
+    forward_a_d    = forward_of(x3_forwards, x3_next.dest, wb_next.write, wb_next.op == OP_MUL,
+                                wb_next.dest, wb_q.write, last_addr_next, addr_a_next);
+    forward_b_d    = forward_of(x3_forwards, x3_next.dest, wb_next.write, wb_next.op == OP_MUL,
+                                wb_next.dest, wb_q.write, last_addr_next, addr_b_next);
+  end
+
+  // the write back select, decoded a cycle ahead
+  logic wb_product_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_a_q  <= '0;
+      forward_b_q  <= '0;
+      wb_product_q <= 1'b0;
+    end else begin
+      forward_a_q  <= forward_a_d;
+      forward_b_q  <= forward_b_d;
+      wb_product_q <= wb_next.op == OP_MUL;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,22 +280,26 @@ module sco_solver_exec
 
   always_comb begin
     read_a = ram_a;
-    if (x3_q.write && x3_q.op != OP_MUL && x3_q.dest == addr_a_q) begin
+    if (forward_a_q.x3) begin
       read_a = x3_result_q;
-    end else if (wb_q.write && wb_q.dest == addr_a_q) begin
-      read_a = write_data;
-    end else if (last_write_q && last_addr_q == addr_a_q) begin
+    end else if (forward_a_q.product) begin
+      read_a = product;
+    end else if (forward_a_q.result) begin
+      read_a = wb_result_q;
+    end else if (forward_a_q.last) begin
       read_a = last_data_q;
     end
   end
 
   always_comb begin
     read_b = ram_b;
-    if (x3_q.write && x3_q.op != OP_MUL && x3_q.dest == addr_b_q) begin
+    if (forward_b_q.x3) begin
       read_b = x3_result_q;
-    end else if (wb_q.write && wb_q.dest == addr_b_q) begin
-      read_b = write_data;
-    end else if (last_write_q && last_addr_q == addr_b_q) begin
+    end else if (forward_b_q.product) begin
+      read_b = product;
+    end else if (forward_b_q.result) begin
+      read_b = wb_result_q;
+    end else if (forward_b_q.last) begin
       read_b = last_data_q;
     end
   end
@@ -546,9 +614,7 @@ module sco_solver_exec
   end
 
   // x2 to write back
-  word_t wb_result_q;
   logic  x2_fault_q;
-  word_t product;
   logic  mul_fault;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -577,7 +643,7 @@ module sco_solver_exec
       .fault_o  (mul_fault)
   );
 
-  assign write_data = (wb_q.op == OP_MUL) ? product : wb_result_q;
+  assign write_data = wb_product_q ? product : wb_result_q;
 
   // accumulators of the table program, added after the product stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -662,5 +728,17 @@ module sco_solver_exec
               x2_q.valid && x2_q.op == OP_HRD && x2_q.pred_ok |-> hist_rsp_i.valid)
   `SCO_ASSERT(exec_one_cmp_kind, x2_q.valid && x2_q.op == OP_OUT |-> $onehot(x2_q.kinds))
   `SCO_ASSERT_KNOWN(exec_write_known, wb_q.write)
+
+  logic x3_forwards_q;
+
+  assign x3_forwards_q = x3_q.write && x3_q.op != OP_MUL;
+
+  `SCO_ASSERT(exec_forward_a, forward_a_q == forward_of(x3_forwards_q, x3_q.dest, wb_q.write,
+                                                       wb_product_q, wb_q.dest, last_write_q,
+                                                       last_addr_q, addr_a_q))
+  `SCO_ASSERT(exec_forward_b, forward_b_q == forward_of(x3_forwards_q, x3_q.dest, wb_q.write,
+                                                       wb_product_q, wb_q.dest, last_write_q,
+                                                       last_addr_q, addr_b_q))
+  `SCO_ASSERT(exec_product_select, wb_product_q == (wb_q.op == OP_MUL))
 
 endmodule
