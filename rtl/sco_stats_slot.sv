@@ -20,10 +20,14 @@ module sco_stats_slot
   localparam int unsigned RUNNING_LOW_W = 24;
   localparam int unsigned RUNNING_HIGH_W = RUNNING_W - RUNNING_LOW_W;
   localparam logic [SUM_INDEX_W-1:0] LAST_SUM = SUM_INDEX_W'(NUM_SUMS - 1);
+  localparam int unsigned MOMENT_LOW_W = MOMENT_W / 2;
+  localparam int unsigned MOMENT_HIGH_W = MOMENT_W - MOMENT_LOW_W;
 
   typedef logic signed [MOMENT_W-1:0] moment_t;
   typedef logic signed [LEVEL_PRODUCT_W-1:0] level_product_t;
   typedef logic signed [SLOPE_PRODUCT_W-1:0] slope_product_t;
+  typedef logic signed [SLOPE_W+MOMENT_LOW_W:0] slope_low_t;
+  typedef logic signed [SLOPE_W+MOMENT_HIGH_W-1:0] slope_high_t;
   typedef logic signed [STAT_W:0] total_t;
   typedef logic [RUNNING_LOW_W-1:0] running_low_t;
   typedef logic [RUNNING_HIGH_W-1:0] running_high_t;
@@ -75,7 +79,8 @@ module sco_stats_slot
   moment_t scaled_q;
   moment_t moment_q;
   level_product_t level_product_q[3];
-  slope_product_t slope_product_q;
+  slope_low_t slope_low_q;
+  slope_high_t slope_high_q;
   slope_product_t slope_round_q;
   stat_t slope_term_q;
   stat_t term_q;
@@ -221,12 +226,14 @@ module sco_stats_slot
     knot_q[1] <= knot_q[0];
     slope_q[1] <= slope_q[0];
 
-    // products
+    // products, the slope product in two halves of the moment that the rounding adds
     level_product_q[0] <= $signed({1'b0, knot_q[1]}) * level_q[1];
-    slope_product_q <= slope_q[1] * moment_q;
+    slope_low_q <= slope_q[1] * $signed({1'b0, moment_q[MOMENT_LOW_W-1:0]});
+    slope_high_q <= slope_q[1] * $signed(moment_q[MOMENT_W-1:MOMENT_LOW_W]);
 
     // rounding, shift and term
-    slope_round_q <= slope_product_q + slope_half;
+    slope_round_q <= (slope_product_t'(slope_high_q) <<< MOMENT_LOW_W)
+        + slope_product_t'(slope_low_q) + slope_half;
     level_product_q[1] <= level_product_q[0];
     slope_term_q <= stat_t'(slope_round_q >>> moment_shift);
     level_product_q[2] <= level_product_q[1];
