@@ -43,6 +43,7 @@ module sco_health_verdict
   localparam int unsigned LATE_LAST_STEP = 5;
   localparam int unsigned READ_STEP_W = 3;
   localparam int unsigned MEAN_STAGES = 4;
+  localparam int unsigned FILL_REACH = 4;
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
 
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -145,39 +146,47 @@ module sco_health_verdict
   end
 
   // slot sets
-  logic   [NUM_CHANNELS-1:0] pair_q;
-  logic   [NUM_CHANNELS-1:0] triple_q;
-  slots_t                    included_count_q;
+  slots_t included_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pair_q           <= '0;
-      triple_q         <= '0;
       included_count_q <= '0;
     end else begin
-      for (int s = 0; s < NUM_CHANNELS; s++) begin
-        pair_q[s] <= included_i[s] && included_i[(s+NUM_CHANNELS-1)%NUM_CHANNELS];
-        triple_q[s] <= included_i[s] && included_i[(s+NUM_CHANNELS-1)%NUM_CHANNELS]
-            && included_i[(s+NUM_CHANNELS-2)%NUM_CHANNELS];
-      end
       included_count_q <= slots_t'($countones(included_i));
     end
   end
 
   // pairs and triples clear of the dead candidates
+  // The band is judged on the filled stream, so excluded slots take part. An excluded slot within
+  // four places of a candidate is left out with it, because the fill reads the candidate's samples.
   logic   [NUM_CHANNELS-1:0] dead_slot;
+  logic   [NUM_CHANNELS-1:0] fill_touched;
+  logic   [NUM_CHANNELS-1:0] unclear;
   logic   [NUM_CHANNELS-1:0] pair_touched;
   logic   [NUM_CHANNELS-1:0] triple_touched;
+  logic   [NUM_CHANNELS-1:0] band_pair;
+  logic   [NUM_CHANNELS-1:0] band_triple;
   logic   [NUM_CHANNELS-1:0] clear_pair_q;
   logic   [NUM_CHANNELS-1:0] clear_triple_q;
+  logic   [NUM_CHANNELS-1:0] saturation_slot_q;
   slots_t                    clear_pair_count_q;
   slots_t                    clear_triple_count_q;
   slots_t                    rest_count_q;
 
   always_comb begin
     for (int s = 0; s < NUM_CHANNELS; s++) begin
+      fill_touched[s] = 1'b0;
+      for (int k = 1; k <= FILL_REACH; k++) begin
+        fill_touched[s] = fill_touched[s] || dead_slot[(s+k)%NUM_CHANNELS]
+            || dead_slot[(s+NUM_CHANNELS*FILL_REACH-k)%NUM_CHANNELS];
+      end
+      unclear[s] = dead_slot[s] || (!included_i[s] && fill_touched[s]);
+    end
+    for (int s = 0; s < NUM_CHANNELS; s++) begin
       pair_touched[s]   = dead_slot[s] || dead_slot[(s+NUM_CHANNELS-1)%NUM_CHANNELS];
       triple_touched[s] = pair_touched[s] || dead_slot[(s+NUM_CHANNELS-2)%NUM_CHANNELS];
+      band_pair[s]      = !unclear[s] && !unclear[(s+NUM_CHANNELS-1)%NUM_CHANNELS];
+      band_triple[s]    = band_pair[s] && !unclear[(s+NUM_CHANNELS-2)%NUM_CHANNELS];
     end
   end
 
@@ -185,12 +194,14 @@ module sco_health_verdict
     if (!rst_ni) begin
       clear_pair_q         <= '0;
       clear_triple_q       <= '0;
+      saturation_slot_q    <= '0;
       clear_pair_count_q   <= '0;
       clear_triple_count_q <= '0;
       rest_count_q         <= '0;
     end else begin
-      clear_pair_q         <= pair_q & ~pair_touched;
-      clear_triple_q       <= triple_q & ~triple_touched;
+      clear_pair_q         <= band_pair;
+      clear_triple_q       <= band_triple;
+      saturation_slot_q    <= (included_i & ~triple_touched) | (~included_i & ~unclear);
       clear_pair_count_q   <= slots_t'($countones(clear_pair_q));
       clear_triple_count_q <= slots_t'($countones(clear_triple_q));
       rest_count_q         <= slots_t'($countones(included_i & ~dead_slot));
@@ -337,8 +348,7 @@ module sco_health_verdict
       saturated_q <= '0;
     end else if (start) begin
       saturated_q <= '0;
-    end else if (response.valid && response.stat == STAT_FLAGS && response_included
-                 && data[FLAG_SATURATED]) begin
+    end else if (response.valid && response.stat == STAT_FLAGS && data[FLAG_SATURATED]) begin
       saturated_q[response.slot] <= 1'b1;
     end
   end
@@ -641,7 +651,7 @@ module sco_health_verdict
       dc_q       <= 1'b0;
       band_q     <= 1'b0;
     end else if (state_q == STATE_JUDGE) begin
-      sat_done_q <= (saturated_q & ~triple_touched) != '0;
+      sat_done_q <= (saturated_q & saturation_slot_q) != '0;
       clip_q     <= overrange_sum > acc_t'(clip_limit_q);
       silent_q   <= low_variance && mean_square_sum < ACC_W'(lambda_q);
       dc_q       <= low_variance && mean_square_sum >= ACC_W'(lambda_q);
@@ -779,8 +789,8 @@ module sco_health_verdict
   `SCO_ASSERT(overrange_clear_of_candidates_a, overrange_add |-> !dead_slot[response.slot])
   `SCO_ASSERT(diff_clear_of_candidates_a, diff_add |-> !pair_touched[response.slot])
   `SCO_ASSERT(diff2_clear_of_candidates_a, diff2_add |-> !triple_touched[response.slot])
-  `SCO_ASSERT(clear_within_sets_a, (clear_pair_q & ~$past(pair_q)
-              ) == '0 && (clear_triple_q & ~$past(triple_q)) == '0)
+  `SCO_ASSERT(triples_within_pairs_a, (clear_triple_q & ~clear_pair_q) == '0)
+  `SCO_ASSERT(band_clear_of_fills_a, (clear_pair_q & ~$past(~unclear)) == '0)
   `SCO_ASSERT(product_loaded_a, state_q == STATE_PRODUCT && $past(state_q)
                                 != STATE_PRODUCT |-> $past(product_load))
   `SCO_ASSERT(
@@ -790,6 +800,7 @@ module sco_health_verdict
   `SCO_ASSERT(unjudged_spread_a, state_q == STATE_HELD && unjudged |-> spread_q && !dead_found_q)
   `SCO_ASSERT(saturation_clear_of_candidates_a,
               state_q == STATE_HELD && sat_done_q |-> (saturated_q & ~triple_touched) != '0)
+  `SCO_ASSERT(saturation_slots_held_a, state_q == STATE_JUDGE |-> $stable(saturation_slot_q))
   `SCO_ASSERT(rest_within_included_a, rest_count_q <= included_count_q)
   `SCO_ASSERT(no_exclusion_out_of_band_a,
               dead_exclude_o != '0 |-> !band_q && !silent_q && !dc_q && !clip_q && !sat_done_q)
@@ -802,6 +813,10 @@ module sco_health_verdict
   `SCO_COVER(band_with_candidate_c,
              verdict_o.done && verdict_o.reason == LOG_WINDOW_OUT_OF_BAND && dead_candidate)
   `SCO_COVER(unjudged_spread_c, verdict_o.done && verdict_o.reason == LOG_WINDOW_SPREAD && unjudged)
+  `SCO_COVER(band_with_excluded_c,
+             verdict_o.done && verdict_o.reason == LOG_WINDOW_OUT_OF_BAND && included_i != '1)
+  `SCO_COVER(band_fill_touched_c,
+             verdict_o.done && dead_candidate && (~included_i & fill_touched) != '0)
   `SCO_COVER(saturation_touched_c,
              verdict_o.done && (saturated_q & triple_touched) != '0 && !sat_done_q)
 `endif
