@@ -292,8 +292,8 @@ with its fix and the test or run that covers it.
      - None. The candidate's window cannot see the interferer with the
        sums it has left, and excluding a dead channel under it is the
        outcome the requirement asks for. The limit is stated in the
-       specification. After the exclusion the next windows are judged as
-       before.
+       specification. After the exclusion the next windows are judged on the
+       filled stream, where the interferer reads out of band.
      - eighth_phase
    * - DR-23
      - Gaussian traffic at W = 10 with channel 5 dead from power-up. The slot
@@ -348,9 +348,15 @@ with its fix and the test or run that covers it.
        none. The out-of-band inequality reads 0 > 0, and an interferer at
        3.1 GHz passes as valid.
      - low
-     - None. The case needs software to resume calibration with half of a
-       4-way converter excluded, after the fault that reports it.
-     - interferer_two_excluded
+     - The out-of-band test reads the filled stream (see DR-30). Each filled
+       slot then reads the other excluded channel's output, and with two
+       neighboring channels excluded every window is invalid (out of band,
+       or saturation when their outputs are far apart), with or without the
+       interferer. With channels 0 and 2 excluded at mid-scale an interferer
+       alone near 3fs/8 still reads below the limit, which the specification
+       states.
+     - interferer_two_excluded, interferer_pair_bands on the 4-, 8- and
+       16-way builds, and its top-level twin
    * - DR-29
      - After convergence channel 5 dies at 500 code LSB or more from
        mid-scale. Through the second and third taps of the differentiator
@@ -371,11 +377,20 @@ with its fix and the test or run that covers it.
        ±9.4 LSB, which leaves a spur near −47 dBFS at fs/4 once the
        interferer has gone.
      - high
-     - None in this change. The rule that leaves out every sum touching an
-       excluded channel predates it and serves the stuck exclusion as well.
-       Taking the test over the filled stream instead changes every
-       exclusion scenario and is listed as a known issue.
-     - interferer_excluded (fails, known issue)
+     - The out-of-band test reads every pair and triple of the filled stream,
+       excluded slots included, and leaves out only those that read a dead
+       candidate, directly or through a fill. This brings the excluded case
+       up to the full set of slots. An interferer alone at exactly fs/4 then
+       reads at least 2.0 at every phase in the 4-way build. Under in-band
+       traffic that carries more difference energy than the interferer it
+       still passes, as it does with no channel excluded, and the
+       specification states the level. At exactly 3fs/8 it reads 0.59 at
+       the worst phase, where the included slots hold the samples of a tone
+       at fs/8, and the gain and skew estimates then commit as they do under
+       a legal tone at fs/8 with a channel excluded.
+     - interferer_excluded, eighth_phase (its window after the exclusion),
+       interferer_stuck_bands and interferer_dead_bands on the 4-, 8- and
+       16-way builds, and their top-level twins
    * - DR-31
      - The agreement text named the neighbor set N, which is also the
        resolution.
