@@ -569,7 +569,7 @@ def build_table(prog):
     prog.op("HWR", a=word[1], sel=1)
     prog.end_loop()
 
-    # backward smoothing and the width errors, {fY << 8, theta} back in place
+    # backward smoothing and the width errors less their trend, {fY << 8, theta} back in place
     exc = t("exc")
     ens = t("ens")
     fu = (t("fu0"), t("fu1"))
@@ -578,6 +578,7 @@ def build_table(prog):
     margin = (t("margin0"), t("margin1"))
     count = (t("count0"), t("count1"))
     theta = (t("theta0"), t("theta1"))
+    trend = t("trend")
     prog.op("MOV", d=exc, b=HW("EXC_MIN"), yield_point=True)
     prog.op("MAX", d=exc, a=exc, b=K(1))
     prog.loop("DOWN")
@@ -602,12 +603,16 @@ def build_table(prog):
     prog.op("SUB", d=theta[1], a=theta[1], b=K(1 << 16))
     prog.op("MIN", d=theta[1], a=theta[1], b=K(1 << 17))
     prog.op("CSEL", d=theta[1], a=theta[1], b=margin[1], pred="NOT_LAST")
+    prog.op("SMOOTH", d=trend, a=theta[1], b=trend, pred="NOT_LAST", k=(-2, "NEG_SMOOTH"))
+    prog.op("SUB", d=theta[1], a=theta[1], b=trend)
     prog.op("PACK", d=word[1], a=word[1].hi, b=theta[1])
     prog.op("HWR", a=word[1], sel=1)
     prog.op("MOV", d=theta[0], b=DIVQ)
     prog.op("SUB", d=theta[0], a=theta[0], b=K(1 << 16))
     prog.op("MIN", d=theta[0], a=theta[0], b=K(1 << 17))
     prog.op("CSEL", d=theta[0], a=theta[0], b=margin[0], pred="NOT_FIRST")
+    prog.op("SMOOTH", d=trend, a=theta[0], b=trend, k=(-2, "NEG_SMOOTH"))
+    prog.op("SUB", d=theta[0], a=theta[0], b=trend)
     prog.op("PACK", d=word[0], a=word[0].hi, b=theta[0])
     prog.op("HWR", a=word[0], sel=0)
     prog.end_loop()
