@@ -491,6 +491,14 @@ runs the same scenario file on ``tb_core.sv``. The window is 2^12 frames
        interleaving spur below −70 dBFS. The worst spur measured by
        ``make test`` is −80.3 dBFS, in the record of period 5, which leaves
        a margin of 10.3 dB
+   * - ``table_swap_tone``
+     - exists
+     - 16 windows at W = 16 on the four −13 dBFS tones of the model's target
+       runs, build (4, 12), with the plant of their first seed, so that the
+       tables are built from the middle codes alone. At every decision point
+       from the second on, the generation and tables then active must keep
+       every interleaving spur of −1 dBFS tones from 100 MHz to 1.8 GHz below
+       −70 dBFS, through the first table swaps
    * - ``top_table_rollback``
      - exists
      - rollback of a table swap while a finished run and an APB preload both
