@@ -348,8 +348,10 @@ with its fix and the test or run that covers it.
        none. The out-of-band inequality reads 0 > 0, and an interferer at
        3.1 GHz passes as valid.
      - low
-     - None. The case needs software to resume calibration with half of a
-       4-way converter excluded, after the fault that reports it.
+     - The out-of-band test reads the filled stream (see DR-30). Each filled
+       slot then reads the other excluded channel's output, and every window
+       reads out of band, with or without the interferer, so nothing commits
+       while both channels stay excluded.
      - interferer_two_excluded
    * - DR-29
      - After convergence channel 5 dies at 500 code LSB or more from
@@ -371,10 +373,12 @@ with its fix and the test or run that covers it.
        ±9.4 LSB, which leaves a spur near −47 dBFS at fs/4 once the
        interferer has gone.
      - high
-     - None in this change. The rule that leaves out every sum touching an
-       excluded channel predates it and serves the stuck exclusion as well.
-       Taking the test over the filled stream instead changes every
-       exclusion scenario and is listed as a known issue.
+     - The out-of-band test reads every pair and triple of the filled stream,
+       excluded slots included, and leaves out only those that read a dead
+       candidate, directly or through a fill. At exactly fs/4 the 4-way build
+       then reads at least 2.0 at every phase. At exactly 3fs/8 it reads 0.59
+       at the worst phase, where the included slots hold the samples of a
+       tone at fs/8, and this limit is stated in the specification.
      - interferer_excluded (fails, known issue)
    * - DR-31
      - The agreement text named the neighbor set N, which is also the

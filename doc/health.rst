@@ -17,7 +17,8 @@ window never commits, and it does not serve as the check window of a pending
 commit.
 
 The dead candidates D of the window are found first, from the slot
-variances, together with the slots and pairs whose sums do not touch them:
+variances, together with the slots, pairs and triples whose sums do not read
+them:
 
 .. code-block:: text
 
@@ -25,12 +26,17 @@ variances, together with the slots and pairs whose sums do not touch them:
    D     = { s ∈ I : v_s · 2^DEAD_SHIFT < v_max }      dead candidates
    R     = I \ D
    T     = { s ∈ I : s, s − 1 or s − 2 in D }          sums touch a candidate
-   P1D   = { s ∈ P1 : s − 1 ∉ D and s ∉ D }
-   P3D   = P3 \ T
+   F     = { s ∉ I : a slot of D is within four places of s }
+   C     = { 0 … M − 1 } \ (D ∪ F)                    clear slots
+   P1D   = { s : s − 1 and s in C }
+   P3D   = { s : s − 2, s − 1 and s in C }
 
-D is empty when I is empty or ``DEAD_SHIFT`` is 0, and T is then empty and
-P1D and P3D are P1 and P3. The reasons are taken in this order, and the
-first that holds is the window's reason.
+F holds the excluded slots whose filled samples read a candidate (see
+`Out-of-band test with excluded channels`_). Note that P1D and P3D range over
+every slot, excluded slots included, and not over P1 and P3. D is empty when
+I is empty or ``DEAD_SHIFT`` is 0, and T and F are then empty, C holds every
+slot, P1D every pair and P3D every triple. The reasons are taken in this
+order, and the first that holds is the window's reason.
 
 .. list-table::
    :header-rows: 1
@@ -59,8 +65,8 @@ first that holds is the window's reason.
      - the exclusion mask changed between settle 0 and the verdict
    * - 6
      - saturation (``LOG_WINDOW_SATURATION``)
-     - a sum of a slot of I outside T saturated during the window (bit 2 of
-       ``STAT_FLAGS``)
+     - a sum of a slot of I outside T, or of an excluded slot of C,
+       saturated during the window (bit 2 of ``STAT_FLAGS``)
    * - 7
      - clipping (``LOG_WINDOW_CLIP``)
      - Σ\ :sub:`s ∈ R` ``STAT_OVERRANGE``\ :sub:`s` >
@@ -97,17 +103,18 @@ each pair that touches it into the neighbor's sample, and the second
 difference of the triple centered on it into y[m] + y[m − 2]. Under in-band
 traffic these pairs and triples read as energy above fs/6, so the
 out-of-band test is taken over the pairs and triples clear of every
-candidate, as it is for an excluded channel. In the 8-way and 16-way builds
-an interferer above fs/6 puts nearly the same share of its energy into the
-remaining pairs and triples, so it still makes the window out of band when a
-dead channel is present, and nothing is excluded. When every pair or every
-triple touches a candidate the band cannot be judged, the inequality reads
-0 > 0, and the window is invalid for spread with the channel of the lowest
-candidate. This happens only when an exclusion would leave two or more
-channels excluded, for example with two candidates in the 4-way build, or
-with one candidate in the 4-way build and a channel already excluded. No
-fault is raised for it, since a healthy slot can be a candidate under a
-tone.
+candidate. An excluded slot within four places of a candidate is not clear
+either, because the candidate's samples enter its fill. In the 8-way and
+16-way builds an interferer above fs/6 puts nearly the same share of its
+energy into the remaining pairs and triples, so it still makes the window
+out of band when a dead channel is present, and nothing is excluded. When
+every pair or every triple touches a candidate the band cannot be judged,
+the inequality reads 0 > 0, and the window is invalid for spread with the
+channel of the lowest candidate. This happens only when an exclusion would
+leave two or more channels excluded, for example with two candidates in the
+4-way build, or with one candidate in the 4-way build and a channel already
+excluded. No fault is raised for it, since a healthy slot can be a candidate
+under a tone.
 
 A dead slot at a level far from mid-scale can saturate the sums that touch
 it and adds its own over-range counts, so saturation leaves out the slots of
@@ -116,11 +123,12 @@ DC input leaves every variance near zero, so D can hold any slots, and such
 a window is still judged silent or DC because reasons 8 and 9 come before
 the dead test. A clipped window excludes nothing.
 
-In the 4-way build P1D holds two pairs and P3D one triple, so a tone at a
-multiple of fs/8 is judged from the phase of its fixed sample pattern in
-those slots alone. With a candidate present, an interferer there can pass
-the test and an in-band tone there can fail it. Once the channel is
-excluded, the next windows are judged on I as before.
+In the 4-way build with a candidate and no excluded channel, P1D holds two
+pairs and P3D one triple, so a tone at a multiple of fs/8 is judged from the
+phase of its fixed sample pattern in those slots alone. With a candidate
+present, an interferer there can pass the test and an in-band tone there can
+fail it. Once the channel is excluded, the next windows are judged over
+every pair and triple of the filled stream.
 
 Dead channels
 ~~~~~~~~~~~~~
@@ -237,8 +245,9 @@ on that channel and drops a waiting table of that channel. A channel joins or
 leaves the included set at settle 0 of the next window.
 
 An excluded channel keeps its coefficients and its table. Every sum that
-touches one of its samples is left out of every estimate, test and metric.
-For an excluded slot *x*:
+touches one of its samples is left out of every estimate, test and metric,
+except the out-of-band test and the saturation test that guards it (see
+`Out-of-band test with excluded channels`_). For an excluded slot *x*:
 
 .. list-table::
    :header-rows: 1
@@ -253,16 +262,16 @@ For an excluded slot *x*:
        dead test, block variation
    * - ``STAT_DIFF``, ``STAT_LAG1`` (set P1)
      - *x*, *x* + 1
-     - skew gaps, metric, λ, out-of-band test
+     - skew gaps, metric, λ
    * - ``STAT_LAG2`` (set P2)
      - *x*, *x* + 2
      - λ
    * - ``STAT_DIFF2`` (set P3)
      - *x*, *x* + 1, *x* + 2
-     - out-of-band test, double-gap reference
+     - double-gap reference
 
 A dead candidate is left out of the saturation, clipping and out-of-band
-tests of its own window in the same way (sets T, R, P1D and P3D), and of
+tests of its own window in the same way (sets T, R, F, P1D and P3D), and of
 nothing else, since a window with a candidate never commits.
 
 The noise λ is one value for all slots, estimated from lags averaged over the
@@ -270,6 +279,68 @@ slots that remain, so no slot next to an excluded one falls back to a
 different noise term. The skew ring is closed across the excluded slot by the
 double gap of :doc:`estimators`. A second excluded channel raises the
 exclusion fault.
+
+Out-of-band test with excluded channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The statistics tap the skew output, where every sample of an excluded
+channel holds its fill, the interpolation of its eight nearest neighbors
+(see :doc:`datapath`). The out-of-band test therefore reads the pairs and
+triples of excluded slots as well, so an interferer above fs/6 reaches the
+test through every pair and triple of the stream. Taken over P1 and P3
+alone, the test keeps two pairs and one triple in the 4-way build with one
+channel excluded. An interferer at exactly fs/4 is then a fixed pattern in
+those slots, and at a third of its phases it reads below 1 and the window is
+valid. The interferer is a DC alias in every sub-ADC, so the offsets commit
+its pattern. The sums of excluded slots enter no other test, and the
+saturation test covers them because the out-of-band test reads them.
+
+For a tone of angular frequency ω per sample the fill returns H(ω) times the
+sample, with
+
+.. code-block:: text
+
+   H(ω) = 2^−7 · Σ_{k=1..4} g[k] · cos(kω)
+
+which is 1 within 0.6 % up to 0.156 fs, 0.99 at fs/6, 0.77 at fs/4, −0.94 at
+3fs/8 and −2.66 at fs/2. Below fs/6 the filled samples follow the signal, and
+above it they differ from it, so a filled slot shifts the reading of the
+pairs and triples that touch it. The figures below are for a single tone at
+every phase, with one channel excluded. Between fs/6 and fs/5 the test
+reads within 1 % of the tone's own ratio 4 sin²(ω/2), and above fs/5 it
+reads at least 1.38 in every build, which is the margin left against the
+reset ``OOB_RATIO``. The one exception is given at the end of this section. In the 8-way and 16-way builds an in-band tone reads
+within 1.1 % of its own ratio.
+
+In the 4-way build the taps four places away fall on the excluded channel
+itself, so the fill reads that channel's output y in place of the signal x.
+The filled sample is off by 2^−6 · (x[m − 4] − y[m − 4] + x[m + 4] − y[m + 4]),
+about 1/32 of the signal less 1/32 of the channel's output level. Like any
+error confined to one slot this reads 3 on its own, so it adds to the
+out-of-band reading and never hides an interferer, but it makes in-band
+windows invalid where the traffic has little difference energy. A −1 dBFS
+tone reads out of band below 64 MHz with the excluded channel at mid-scale
+and below 118 MHz with it at a rail. The multitone of the targets reads
+0.437 against 0.427 with no channel excluded.
+
+With two excluded channels within four places of each other, each fill
+reads the other channel's output with weights up to 0.8, and the filled
+slots carry most of those levels as fixed errors. In the 4-way build with
+two neighboring channels excluded the multitone of the targets reads 1.7
+with both channels at mid-scale and 3.1 with them at +0.8 and −0.8 of full
+scale, so every window is out of band and nothing commits while they stay
+excluded. With two neighboring channels excluded in the 16-way build it reads
+0.97 and 2.3. Such a mask follows the exclusion fault, which software must
+have cleared for calibration to run.
+
+At exactly 3fs/8 in the 4-way build (4.8 GHz at 12.8 GS/s) the filled
+stream reads 0.59 at the worst phase. At −20 dBFS over four in-band tones
+at −18 dBFS, about a fifth of its phases pass the test. At those phases the three included slots
+hold the same samples as a tone at fs/8, so no test on them can tell the
+two apart. The same holds in the 8-way build with two channels excluded four
+places apart. The window then holds a tone at a multiple of fs/(2M) for the
+estimators, and the plausibility tests of :doc:`estimators` are what remain
+against it.
 
 Histogram runs
 --------------
