@@ -996,26 +996,28 @@ The window is 2^12 frames unless the line states otherwise.
      - core
      - (4, 10), W = 10, channel 1 stuck and excluded, then an interferer at
        exactly 3.2 GHz (fs/4) over in-band tones, at the phase that puts no
-       second difference into the one triple clear of channel 1
-     - every window that holds the interferer invalid, with no commit at its
-       decision point. Known issue: these windows read 0.14 over the two pairs
-       and one triple that remain, so they are valid and gain and skew commit
+       second difference into the one triple of the included slots
+     - every window that holds the interferer invalid for out-of-band energy
+       over the pairs and triples of the filled stream, with no commit at its
+       decision point
    * - ``interferer_two_excluded``
      - core
      - (4, 10), W = 10, channels 0 and 1 stuck one after the other, the
-       exclusion fault cleared by software, then an interferer at 3.1 GHz
-       over in-band tones
-     - both channels excluded with one ``LOG_FAULT_EXCLUSION`` entry, and every
-       window with the interferer valid, because one pair and no triple remain
-       and the out-of-band test reads 0 > 0
+       exclusion fault cleared by software, then in-band tones alone and
+       with an interferer at 3.1 GHz
+     - both channels excluded with one ``LOG_FAULT_EXCLUSION`` entry, and
+       every window from the fault on invalid with
+       ``LOG_WINDOW_OUT_OF_BAND``, with and without the interferer, because
+       each filled slot reads the other channel's stuck code
    * - ``eighth_phase``
      - core
      - (4, 10), W = 10, channel 1 dead from power-up under a −6 dBFS tone at
        exactly 1.6 GHz (fs/8), then in-band tones with an interferer at exactly
-       3.2 GHz
+       3.2 GHz, then the in-band tones alone
      - the windows of the tone invalid with ``LOG_WINDOW_OUT_OF_BAND`` and
        nothing excluded, the first window with the interferer excluding
-       channel 1, and the next window valid
+       channel 1, the next one out of band over the filled stream, and the
+       windows of the in-band tones valid
    * - ``dead_gaussian_short``
      - core
      - W = 10, Gaussian traffic at −12 dBFS from 108 MHz to 1794 MHz with

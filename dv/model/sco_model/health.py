@@ -86,12 +86,29 @@ def touched(build, included, candidates):
             if included[s] and {s, (s - 1) % channels, (s - 2) % channels} & dead]
 
 
-def band_sets(build, included, candidates):
-    """P1D and P3D: the pairs and triples of the included slots that touch no candidate."""
+def filled_near(build, included, candidates):
+    """F: the excluded slots within four places of a candidate on the slot ring, whose fill
+    reads the candidate's samples."""
     channels = build.channels
-    clear = [bool(included[s]) and s not in candidates for s in range(channels)]
-    pairs = [s for s in range(channels) if clear[s] and clear[s - 1]]
-    triples = [s for s in pairs if clear[s - 2]]
+    near = set()
+    for d in candidates:
+        near |= {(d + k) % channels for k in range(-4, 5)}
+    return [s for s in range(channels) if not included[s] and s in near]
+
+
+def clear_slots(build, included, candidates):
+    """C: every slot, excluded ones included, that is neither a candidate nor in F."""
+    out = set(candidates) | set(filled_near(build, included, candidates))
+    return [s for s in range(build.channels) if s not in out]
+
+
+def band_sets(build, included, candidates):
+    """P1D and P3D: the pairs and triples of the filled stream whose slots are all clear, taken
+    over every slot and not over P1 and P3 alone."""
+    channels = build.channels
+    clear = set(clear_slots(build, included, candidates))
+    pairs = [s for s in range(channels) if s in clear and (s - 1) % channels in clear]
+    triples = [s for s in pairs if (s - 2) % channels in clear]
     return pairs, triples
 
 
@@ -103,6 +120,7 @@ def snapshot_reason(build, cfg, full, flags, included, window_log2, candidates=(
     count = len(members)
 
     outside = set(members) - set(touched(build, included, candidates))
+    outside |= {s for s in clear_slots(build, included, candidates) if not included[s]}
     if any(flags[s] & FLAG_SATURATED for s in outside):
         return LOG_WINDOW_SATURATION
 

@@ -100,12 +100,23 @@ def test_candidate_next_to_an_excluded_channel():
     assert set(range(16)) - set(pairs) == {9, 10, 11}
     assert set(range(16)) - set(triples) == {9, 10, 11, 12}
 
+    # an excluded slot more than four places from every candidate stays in the band sets
+    pairs, triples = band_sets(build, included, [14])
+    assert set(range(16)) - set(pairs) == {14, 15}
+    assert set(range(16)) - set(triples) == {14, 15, 0}
+    pairs, triples = band_sets(build, included, [13])
+    assert set(range(16)) - set(pairs) == {9, 10, 13, 14}
+    assert set(range(16)) - set(triples) == {9, 10, 11, 13, 14, 15}
+
     # the 4-way build has no triple left with one channel excluded and one candidate
     small = Build(4, 12)
     pairs, triples = band_sets(small, [True, False, True, True], [3])
     assert pairs == [] and triples == []
+
+    # with no candidate every pair and triple of the filled stream is judged
     pairs, triples = band_sets(small, [True, False, True, True], [])
-    assert pairs == [0, 3] and triples == [0]
+    assert pairs == [0, 1, 2, 3] and triples == [0, 1, 2, 3]
+    assert band_sets(small, [True, False, True, False], []) == ([0, 1, 2, 3], [0, 1, 2, 3])
 
 
 def test_two_candidates_in_the_four_way_build_leave_no_triple():
@@ -264,7 +275,8 @@ def test_empty_included_set_has_no_candidate():
     build = Build(4, 12)
     full = [[0] * 8 for _ in range(4)]
     assert dead_candidates(build, cfg_reset(12), full, [False] * 4, W) == []
-    assert band_sets(build, [False] * 4, []) == ([], [])
+    # the band sets then hold every pair and triple of the filled stream
+    assert band_sets(build, [False] * 4, []) == ([0, 1, 2, 3], [0, 1, 2, 3])
 
 
 def test_disagreeing_slots_keep_the_mask():
