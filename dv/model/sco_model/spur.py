@@ -160,8 +160,15 @@ def sweep_points(case, spec, plant):
     settings = spec.get("sweep", {})
     frequencies = settings.get("frequencies_mhz", SWEEP_MHZ)
     level = settings.get("level_dbfs", SWEEP_DBFS)
+    if settings.get("healthy"):
+        # the committed coefficients alone, with every channel converting and nothing filled
+        plant = copy.copy(plant)
+        plant.stuck = {}
+        plant.dead = ()
     for name, cycle in case.sweeps:
         generation, tables, mask = case.active.at(cycle)
+        if settings.get("healthy"):
+            mask = 0
         for report in tone_sweep(case.build, plant, generation, tables, mask, frequencies, level):
             yield name, cycle, report
 

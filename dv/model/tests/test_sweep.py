@@ -139,3 +139,26 @@ def test_alias_gap_leaves_no_constant_per_channel():
         indices, 0.0, SAMPLE_RATE)
     assert np.abs(plain.reshape(-1, 16).mean(axis=0)).max() > 1e-3
     assert np.abs(gapped.reshape(-1, 16).mean(axis=0)).max() < 1e-9
+
+
+def test_healthy_sweep_converts_every_channel_and_fills_nothing(setup):
+    from types import SimpleNamespace
+
+    from sco_model.spur import sweep_points
+
+    build, plant, generation = setup
+    broken = Plant(build, skew=plant.skew, gain=plant.gain, offset=plant.offset, noise=0.3,
+                   stuck={5: build.mid_code + 100}, dead=(9,), seed=6)
+
+    class Active:
+        def at(self, cycle):
+            return generation, TablePool(build), (1 << 5) | (1 << 9)
+
+    case = SimpleNamespace(build=build, sweeps=[("end", 0)], active=Active())
+    settings = {"frequencies_mhz": [251.7]}
+    filled = [report for _, _, report in sweep_points(case, {"sweep": settings}, broken)]
+    healthy = [report for _, _, report in sweep_points(case, {"sweep": dict(settings, healthy=True)}, broken)]
+    assert worst(healthy) < SPUR_LIMIT - 10
+    assert worst(filled) > worst(healthy) + 10
+    # the plant of the case is left as it was
+    assert broken.stuck == {5: build.mid_code + 100} and broken.dead == (9,)
