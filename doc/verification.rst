@@ -576,6 +576,22 @@ after reset is loaded before any access can change it.
    * - ``top_dead_tone400``
      - exists
      - ``core_dead_tone400`` through the register file
+   * - ``top_interferer_stuck_bands``
+     - exists
+     - ``core_interferer_stuck_bands`` through the register file
+   * - ``top_interferer_dead_bands``
+     - exists
+     - ``core_interferer_dead_bands`` through the register file
+   * - ``top_interferer_pair_bands``
+     - exists
+     - ``core_interferer_pair_bands`` through the register file
+   * - ``top_interferer_three_eighths``
+     - exists
+     - ``core_interferer_three_eighths`` through the register file
+   * - ``top_interferer_three_eighths_four``
+     - exists
+     - ``core_interferer_three_eighths`` through the register file on the
+       build (4, 12), a known issue as ``interferer_three_eighths_four``
    * - ``top_dead_unjudged``
      - exists
      - ``core_dead_unjudged`` through the register file
@@ -1018,6 +1034,41 @@ The window is 2^12 frames unless the line states otherwise.
        nothing excluded, the first window with the interferer excluding
        channel 1, the next one out of band over the filled stream, and the
        windows of the in-band tones valid
+   * - ``interferer_stuck_bands``
+     - top
+     - W = 10, builds (4, 12), (8, 12) and (16, 12), small plant errors,
+       channel 1 stuck and excluded after the loop has settled, then in-band
+       tones with interferers at exactly 3.2 GHz (fs/4), at 6.35 GHz and at
+       4800.02 MHz (drifting past 3fs/8), each followed by a window without
+       it, then a tone at exactly 1.6 GHz (fs/8), which is in band
+     - every window that holds an interferer invalid with no commit or table
+       swap at its decision point, and after each interferer every
+       interleaving spur of −1 dBFS tones from 237 to 1787 MHz through the
+       committed generation below −70 dBFS, with every channel converting
+       and nothing filled
+   * - ``interferer_dead_bands``
+     - top
+     - as ``interferer_stuck_bands``, with channel 1 dead from power-up
+     - as ``interferer_stuck_bands``
+   * - ``interferer_pair_bands``
+     - top
+     - as ``interferer_stuck_bands``, with channel 3 dead from power-up and
+       excluded first, so that the stuck channel raises the exclusion fault,
+       which software clears
+     - as ``interferer_stuck_bands``, with both channels excluded and one
+       ``LOG_FAULT_EXCLUSION`` entry
+   * - ``interferer_three_eighths``
+     - top
+     - W = 10, builds (8, 12) and (16, 12), channel 1 stuck and excluded, then
+       an interferer at exactly 4.8 GHz (3fs/8) over in-band tones at the
+       phase where the filled stream of the 4-way build reads lowest
+     - as ``interferer_stuck_bands``
+   * - ``interferer_three_eighths_four``
+     - top
+     - the scenario of ``interferer_three_eighths`` on the build (4, 12)
+     - as ``interferer_stuck_bands``. Known issue: the filled stream reads
+       about 0.52, so the windows are valid and the gain kind commits under
+       the interferer, and the sweep after it reads −38.5 dBFS
    * - ``dead_gaussian_short``
      - core
      - W = 10, Gaussian traffic at −12 dBFS from 108 MHz to 1794 MHz with
