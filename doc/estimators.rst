@@ -577,13 +577,32 @@ zero where the excitation is low and at the two rail codes:
    θ_k = clamp(floor(fY[k] · 2^24 / fU[k]) − 2^16, −2^16, 2^17)  if excited(k)
    θ_k = 0                                                        otherwise
 
+Width trend. A ratio against the smoothed distribution cannot see a width
+error that changes slowly from code to code, because fU follows it. The slow
+part of θ is therefore estimation bias, and it is removed before the centers
+are summed. On a histogram that is not smooth at the scale of the smoothing
+(a tone that aliases close to DC in every channel, or a few tones with sharp
+peaks) that bias reaches several per cent, and the sum over two thousand codes
+would move the centers by tens of LSB. The trend s is a smoothing of θ run
+down from the top code, with a pole a quarter of that of fU, so that it leaves
+the width errors that the ratio can see nearly untouched:
+
+.. code-block:: text
+
+   s[2^N − 1] = θ_{2^N − 1}
+   s[k] = s[k+1] + rnd(θ_k − s[k+1], σ + 2)                      k = 2^N − 2 … 0
+   θ'_k = θ_k − s[k]                                             k = 0 … 2^N − 1
+
+θ' is not forced to zero where the excitation is low, so the trend of the top
+and bottom excited codes dies out over a few codes beyond them.
+
 Code centers. The center of code *k* lies above its nominal place by the
 widths of the codes below it and half its own width:
 
 .. code-block:: text
 
-   C_0 = 0,   C_k = C_{k−1} + θ_{k−1}
-   ĉ_k = clamp(rnd(C_k + (θ_k >>> 1), 8), −2^15, 2^15 − 1)      2^−8 LSB
+   C_0 = 0,   C_k = C_{k−1} + θ'_{k−1}
+   ĉ_k = clamp(rnd(C_k + (θ'_k >>> 1), 8), −2^15, 2^15 − 1)     2^−8 LSB
 
 Weighted mean and slope. The weighted mean and the weighted slope of the
 centers over the channel's own histogram are removed, so that a table swap
@@ -615,10 +634,8 @@ program writes all 2^(N−1) pairs with tag ``WRITER_SOLVER`` and then starts a
 verify pass. Its widths are within 48 bits except β's dividend, which has 66.
 
 The smoothing pole trades noise in fU against bias where the amplitude
-distribution curves, and the cumulative sum turns a bias of θ into a bow of
-the code centers. On a Gaussian input of 150 LSB RMS in the (4, 10) build,
-with 2^18 samples and a DNL of 0.18 LSB RMS, a pole of 2^−2 leaves about
-0.06 LSB RMS of DNL, while 2^−4 already bows the centers by about 1 LSB RMS.
+distribution curves. The trend follows the same pole, so a smaller pole also
+passes slower width errors into the centers, together with more of that bias.
 
 The program yields to the window program at chunk boundaries no more than 512
 cycles apart and keeps its state in scratch. It may use two of the histogram
