@@ -30,6 +30,8 @@ class TableTrace:
     fu: list
     excited: list
     theta: list
+    trend: list
+    detrended: list
     center: list
     weight: list
     s0: int
@@ -86,13 +88,20 @@ def table_program(build, lane_counts, ensemble, job):
     theta = [clamp((fy[k] << 24) // fu[k] - (1 << 16), THETA_MIN, THETA_MAX) if excited[k] else 0
              for k in range(codes)]
 
+    # width trend, smoothed down from the top code with a quarter of the pole of fU
+    trend = [0] * codes
+    trend[-1] = theta[-1]
+    for k in range(codes - 2, -1, -1):
+        trend[k] = trend[k + 1] + rnd(theta[k] - trend[k + 1], job.smooth_shift + 2)
+    detrended = [t - s for t, s in zip(theta, trend)]
+
     # centers, 2^-8 LSB
     center = [0] * codes
     edge = 0
     for k in range(codes):
         if k:
-            edge += theta[k - 1]
-        center[k] = clamp(rnd(edge + (theta[k] >> 1), 8), CENTER_MIN, CENTER_MAX)
+            edge += detrended[k - 1]
+        center[k] = clamp(rnd(edge + (detrended[k] >> 1), 8), CENTER_MIN, CENTER_MAX)
 
     # weighted mean and slope
     shift = job.run_log2 - width - 4
@@ -117,7 +126,8 @@ def table_program(build, lane_counts, ensemble, job):
     for k in range(1, codes):
         delta[k] = max(delta[k], delta[k - 1] - MONOTONE_STEP)
 
-    return TableTrace(fy=fy, fu=fu, excited=excited, theta=theta, center=center, weight=weight,
+    return TableTrace(fy=fy, fu=fu, excited=excited, theta=theta, trend=trend,
+                      detrended=detrended, center=center, weight=weight,
                       s0=s0, s1=s1, t0=t0, xm=xm, cm=cm, sxx=sxx, sxc=sxc, beta=beta, raw=raw,
                       delta=delta)
 

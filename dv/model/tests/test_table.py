@@ -75,8 +75,9 @@ def test_thresholds_force_zero_widths():
 def widths(trace, build):
     # largest signed width of every intermediate
     x = [k - build.mid_code for k in range(build.codes)]
-    edges = np.cumsum([0] + trace.theta[:-1])
-    values = dict(fu=trace.fu, fy24=[v << 24 for v in trace.fy], edge=list(edges), s0=[trace.s0],
+    edges = np.cumsum([0] + trace.detrended[:-1])
+    values = dict(fu=trace.fu, fy24=[v << 24 for v in trace.fy], edge=list(edges), trend=trace.trend,
+                  detrended=trace.detrended, s0=[trace.s0],
                   s1=[trace.s1], t0=[trace.t0], sxx=[trace.sxx], sxc=[trace.sxc],
                   beta_dividend=[trace.sxc << 16],
                   term=[(c - trace.cm) << 16 for c in trace.center]
@@ -108,7 +109,7 @@ def plant_residual(seed, shift, run_log2=18, dnl=0.18, rms=150.0):
     excited = np.flatnonzero(trace.excited)
     width_error = np.zeros(build.codes)
     width_error[1:-1] = np.diff(levels[0]) - 1.0
-    left = np.asarray(trace.theta)[excited] / 65536.0 - width_error[excited]
+    left = np.asarray(trace.detrended)[excited] / 65536.0 - width_error[excited]
     true_center = np.zeros(build.codes)
     codes = np.arange(1, build.codes - 1)
     true_center[1:-1] = (levels[0][:-1] + levels[0][1:]) / 2 - (codes - build.mid_code)
@@ -126,3 +127,30 @@ def test_bias_of_the_smoothing_pole():
     # the requirement's residual DNL at 2^18 samples in the (4, 10) build
     assert results[2][0] < 0.1
     assert results[4][1] > 2 * results[2][1]
+
+
+@pytest.mark.parametrize("build", [Build(4, 10), Build(16, 12)])
+def test_width_trend_follows_the_recurrence(build):
+    # a tone's arcsine histogram, which curves at the scale of the smoothing near its edges
+    codes = build.codes
+    x = (np.arange(codes) - build.mid_code) / (0.9 * build.mid_code)
+    counts = np.round(200 / np.sqrt(np.maximum(1e-9, 1 - x ** 2))).astype(int)
+    counts[np.abs(x) >= 1] = 0
+    counts[0] = counts[-1] = 0
+    lanes = [counts // 2, counts - counts // 2]
+    trace = table_program(build, lanes, counts, TableJob(0, 20, 64, 8, 2))
+
+    theta = trace.theta
+    trend = [0] * codes
+    trend[-1] = theta[-1]
+    for k in range(codes - 2, -1, -1):
+        trend[k] = trend[k + 1] + ((theta[k] - trend[k + 1] + 8) >> 4)
+    assert trace.trend == trend
+    assert trace.detrended == [t - s for t, s in zip(theta, trend)]
+    assert any(trend) and trace.detrended[-1] == 0
+
+    # the centers are summed from the widths less their trend
+    edge = np.cumsum([0] + trace.detrended[:-1])
+    expected = [min(max((int(e) + (d >> 1) + 128) >> 8, -(1 << 15)), (1 << 15) - 1)
+                for e, d in zip(edge, trace.detrended)]
+    assert trace.center == expected
