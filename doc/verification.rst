@@ -592,6 +592,9 @@ after reset is loaded before any access can change it.
      - exists
      - ``core_interferer_three_eighths`` through the register file on the
        build (4, 12), a known issue as ``interferer_three_eighths_four``
+   * - ``top_eighth_tone_excluded``
+     - exists
+     - ``core_eighth_tone_excluded`` through the register file
    * - ``top_dead_unjudged``
      - exists
      - ``core_dead_unjudged`` through the register file
@@ -1069,6 +1072,15 @@ The window is 2^12 frames unless the line states otherwise.
      - as ``interferer_stuck_bands``. Known issue: the filled stream reads
        about 0.52, so the windows are valid and the gain kind commits under
        the interferer, and the sweep after it reads −38.5 dBFS
+   * - ``eighth_tone_excluded``
+     - top
+     - (4, 12), W = 10, channel 1 stuck and excluded, then an in-band tone at
+       exactly 1.6 GHz (fs/8) over the other in-band tones, at the phase that
+       gives the included slots the samples of ``interferer_three_eighths``
+     - after the tone, every interleaving spur of −1 dBFS tones from 237 to
+       1787 MHz through the committed generation below −70 dBFS. Known issue:
+       the gain and skew kinds commit the tone's fixed power pattern, and the
+       sweep reads −38.5 dBFS
    * - ``dead_gaussian_short``
      - core
      - W = 10, Gaussian traffic at −12 dBFS from 108 MHz to 1794 MHz with
