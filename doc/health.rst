@@ -334,13 +334,18 @@ excluded. With two neighboring channels excluded in the 16-way build it reads
 have cleared for calibration to run.
 
 At exactly 3fs/8 in the 4-way build (4.8 GHz at 12.8 GS/s) the filled
-stream reads 0.59 at the worst phase. At −20 dBFS over four in-band tones
-at −18 dBFS, about a fifth of its phases pass the test. At those phases the three included slots
-hold the same samples as a tone at fs/8, so no test on them can tell the
-two apart. The same holds in the 8-way build with two channels excluded four
-places apart. The window then holds a tone at a multiple of fs/(2M) for the
-estimators, and the plausibility tests of :doc:`estimators` are what remain
-against it.
+stream reads 0.59 at the worst phase. At −20 dBFS over four in-band tones at
+−18 dBFS, about a fifth of its phases pass the test. At the worst phase the
+three included slots hold exactly the samples of a tone at fs/8, and near it
+nearly so, and no test on them can tell the two apart. The same holds in the
+8-way build with two channels excluded four places apart. For the estimators
+such a window holds a tone at exactly fs/8 with a channel excluded, and their
+gating does not hold the gain and skew kinds for it. On the reference model,
+in the (4, 12) build with channel 1 excluded, the interferer at phase π/4 and
+a tone at exactly fs/8 and phase −π/4 give the same windows and commit the
+same gains, 2 % to 4 % away from the plant's. The same fs/8 tone with no
+channel excluded commits the plant's gains. The limit therefore lies with the
+estimates and not with the verdict.
 
 Histogram runs
 --------------
