@@ -292,8 +292,8 @@ with its fix and the test or run that covers it.
      - None. The candidate's window cannot see the interferer with the
        sums it has left, and excluding a dead channel under it is the
        outcome the requirement asks for. The limit is stated in the
-       specification. After the exclusion the next windows are judged as
-       before.
+       specification. After the exclusion the next windows are judged on the
+       filled stream, where the interferer reads out of band.
      - eighth_phase
    * - DR-23
      - Gaussian traffic at W = 10 with channel 5 dead from power-up. The slot
@@ -352,7 +352,8 @@ with its fix and the test or run that covers it.
        slot then reads the other excluded channel's output, and every window
        reads out of band, with or without the interferer, so nothing commits
        while both channels stay excluded.
-     - interferer_two_excluded
+     - interferer_two_excluded, interferer_pair_bands on the 4-, 8- and
+       16-way builds, and its top-level twin
    * - DR-29
      - After convergence channel 5 dies at 500 code LSB or more from
        mid-scale. Through the second and third taps of the differentiator
@@ -378,8 +379,12 @@ with its fix and the test or run that covers it.
        candidate, directly or through a fill. At exactly fs/4 the 4-way build
        then reads at least 2.0 at every phase. At exactly 3fs/8 it reads 0.59
        at the worst phase, where the included slots hold the samples of a
-       tone at fs/8, and this limit is stated in the specification.
-     - interferer_excluded (fails, known issue)
+       tone at fs/8. The gain and skew estimates then commit under it as
+       they do under a legal tone at fs/8 with a channel excluded, which is
+       stated in the specification and left to the estimates.
+     - interferer_excluded, eighth_phase (its window after the exclusion),
+       interferer_stuck_bands and interferer_dead_bands on the 4-, 8- and
+       16-way builds, and their top-level twins
    * - DR-31
      - The agreement text named the neighbor set N, which is also the
        resolution.
