@@ -595,6 +595,14 @@ after reset is loaded before any access can change it.
    * - ``top_eighth_tone_excluded``
      - exists
      - ``core_eighth_tone_excluded`` through the register file
+   * - ``top_interferer_near_three_eighths``
+     - exists
+     - ``core_interferer_near_three_eighths`` through the register file
+   * - ``top_interferer_near_three_eighths_four``
+     - exists
+     - ``core_interferer_near_three_eighths`` through the register file on
+       the build (4, 12), a known issue as
+       ``interferer_near_three_eighths_four``
    * - ``top_dead_unjudged``
      - exists
      - ``core_dead_unjudged`` through the register file
@@ -1072,6 +1080,17 @@ The window is 2^12 frames unless the line states otherwise.
      - as ``interferer_stuck_bands``. Known issue: the filled stream reads
        about 0.52, so the windows are valid and the gain kind commits under
        the interferer, and the sweep after it reads −38.5 dBFS
+   * - ``interferer_near_three_eighths``
+     - top
+     - W = 10, builds (8, 12) and (16, 12), channel 1 stuck and excluded, then
+       an interferer at 4800.02 MHz, 20 kHz above 3fs/8, over in-band tones
+       for four windows
+     - as ``interferer_stuck_bands``
+   * - ``interferer_near_three_eighths_four``
+     - top
+     - the scenario of ``interferer_near_three_eighths`` on the build (4, 12)
+     - as ``interferer_stuck_bands``. Known issue: the windows that fall near
+       the worst phase are valid, as at exactly 3fs/8
    * - ``eighth_tone_excluded``
      - top
      - (4, 12), W = 10, channel 1 stuck and excluded, then an in-band tone at
