@@ -349,9 +349,12 @@ with its fix and the test or run that covers it.
        3.1 GHz passes as valid.
      - low
      - The out-of-band test reads the filled stream (see DR-30). Each filled
-       slot then reads the other excluded channel's output, and every window
-       reads out of band, with or without the interferer, so nothing commits
-       while both channels stay excluded.
+       slot then reads the other excluded channel's output, and with two
+       neighboring channels excluded every window is invalid (out of band,
+       or saturation when their outputs are far apart), with or without the
+       interferer. With channels 0 and 2 excluded at mid-scale an interferer
+       alone near 3fs/8 still reads below the limit, which the specification
+       states.
      - interferer_two_excluded, interferer_pair_bands on the 4-, 8- and
        16-way builds, and its top-level twin
    * - DR-29
@@ -376,12 +379,15 @@ with its fix and the test or run that covers it.
      - high
      - The out-of-band test reads every pair and triple of the filled stream,
        excluded slots included, and leaves out only those that read a dead
-       candidate, directly or through a fill. At exactly fs/4 the 4-way build
-       then reads at least 2.0 at every phase. At exactly 3fs/8 it reads 0.59
-       at the worst phase, where the included slots hold the samples of a
-       tone at fs/8. The gain and skew estimates then commit under it as
-       they do under a legal tone at fs/8 with a channel excluded, which is
-       stated in the specification and left to the estimates.
+       candidate, directly or through a fill. This brings the excluded case
+       up to the full set of slots. An interferer alone at exactly fs/4 then
+       reads at least 2.0 at every phase in the 4-way build. Under in-band
+       traffic that carries more difference energy than the interferer it
+       still passes, as it does with no channel excluded, and the
+       specification states the level. At exactly 3fs/8 it reads 0.59 at
+       the worst phase, where the included slots hold the samples of a tone
+       at fs/8, and the gain and skew estimates then commit as they do under
+       a legal tone at fs/8 with a channel excluded.
      - interferer_excluded, eighth_phase (its window after the exclusion),
        interferer_stuck_bands and interferer_dead_bands on the 4-, 8- and
        16-way builds, and their top-level twins

@@ -94,7 +94,12 @@ order, and the first that holds is the window's reason.
 For a single tone of angular frequency ω per sample the ratio of the
 second-difference energy to the adjacent-difference energy is
 4 sin²(ω/2), which is 1 at fs/6, so the reset ``OOB_RATIO`` of 256 marks any
-window with more energy above fs/6 than a single tone there. ``SILENT_LIMIT``
+window with more energy above fs/6 than a single tone there. The test
+compares total energies, so an interferer is out of band only when it
+carries enough of the difference energy. Under the multitone of target 1
+(see `Out-of-band test with excluded channels`_) an interferer at fs/4 reads
+out of band from about −24 dBFS up at its worst phase, and a weaker one
+enters the estimates like a mismatch (see :doc:`estimators`). ``SILENT_LIMIT``
 is a variance in (1/16 LSB)², and Λ is the same limit in 2^−16 output LSB²
 summed over the included slots.
 
@@ -104,10 +109,11 @@ difference of the triple centered on it into y[m] + y[m − 2]. Under in-band
 traffic these pairs and triples read as energy above fs/6, so the
 out-of-band test is taken over the pairs and triples clear of every
 candidate. An excluded slot within four places of a candidate is not clear
-either, because the candidate's samples enter its fill. In the 8-way and
-16-way builds an interferer above fs/6 puts nearly the same share of its
-energy into the remaining pairs and triples, so it still makes the window
-out of band when a dead channel is present, and nothing is excluded. When
+either, because the candidate's samples enter its fill. In the 16-way build,
+and in the 8-way build with no channel excluded, an interferer above fs/6
+puts nearly the same share of its energy into the remaining pairs and
+triples, so it still makes the window out of band when a dead channel is
+present, and nothing is excluded. When
 every pair or every triple touches a candidate the band cannot be judged,
 the inequality reads 0 > 0, and the window is invalid for spread with the
 channel of the lowest candidate. This happens only when an exclusion would
@@ -196,9 +202,10 @@ channel's power, so its verdict can be valid, invalid or an exclusion.
 Both bounds hold at the reset configuration for in-band broadband traffic
 with the offset, gain and skew ranges of the targets, at any output level of
 the dead channel, from power-up and after convergence, when no reason from
-1 to 9 holds for the window. A window that holds an interferer above fs/6 excludes nothing,
-and the bound then counts from the first frame after the interferer has
-gone. Below W = 14 the window estimates of Gaussian traffic scatter by more
+1 to 9 holds for the window. In the 16-way build, and in the 8-way build
+with no channel excluded, a window that holds an interferer above fs/6
+excludes nothing, and the bound then counts from the first frame after the
+interferer has gone. Below W = 14 the window estimates of Gaussian traffic scatter by more
 than the agreement limits, so the exclusion can come later or not at all. A
 multitone of a few tones is not affected.
 
@@ -284,16 +291,17 @@ Out-of-band test with excluded channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The statistics tap the skew output, where every sample of an excluded
-channel holds its fill, the interpolation of its eight nearest neighbors
-(see :doc:`datapath`). The out-of-band test therefore reads the pairs and
-triples of excluded slots as well, so an interferer above fs/6 reaches the
-test through every pair and triple of the stream. Taken over P1 and P3
-alone, the test keeps two pairs and one triple in the 4-way build with one
-channel excluded. An interferer at exactly fs/4 is then a fixed pattern in
-those slots, and at a third of its phases it reads below 1 and the window is
-valid. The interferer is a DC alias in every sub-ADC, so the offsets commit
-its pattern. The sums of excluded slots enter no other test, and the
-saturation test covers them because the out-of-band test reads them.
+channel holds its fill, the interpolation of its eight nearest neighbors,
+corrected by the second skew pass (see :doc:`datapath`). The out-of-band test
+therefore reads the pairs and triples of excluded slots as well, so an
+interferer above fs/6 reaches the test through every pair and triple of the
+stream. Taken over P1 and P3 alone, the test keeps two pairs and one triple
+in the 4-way build with one channel excluded. An interferer alone at exactly
+fs/4 is then a fixed pattern in those slots, and at a third of its phases it
+reads below 1 and the window is valid. The interferer is a DC alias in every
+sub-ADC, so the offsets commit its pattern. Over the filled stream it reads
+at least 2.0 at every phase. The sums of excluded slots enter no other test,
+and the saturation test covers them because the out-of-band test reads them.
 
 For a tone of angular frequency ω per sample the fill returns H(ω) times the
 sample, with
@@ -305,12 +313,16 @@ sample, with
 which is 1 within 0.6 % up to 0.156 fs, 0.99 at fs/6, 0.77 at fs/4, −0.94 at
 3fs/8 and −2.66 at fs/2. Below fs/6 the filled samples follow the signal, and
 above it they differ from it, so a filled slot shifts the reading of the
-pairs and triples that touch it. The figures below are for a single tone at
-every phase, with one channel excluded. Between fs/6 and fs/5 the test
-reads within 1 % of the tone's own ratio 4 sin²(ω/2), and above fs/5 it
-reads at least 1.38 in every build, which is the margin left against the
-reset ``OOB_RATIO``. The one exception is given at the end of this section. In the 8-way and 16-way builds an in-band tone reads
-within 1.1 % of its own ratio.
+pairs and triples that touch it. For a single tone at every phase with one
+channel excluded, the test reads within 1 % of the tone's own ratio
+4 sin²(ω/2) between fs/6 and fs/5, and at least 1.38 above fs/5 in every
+build, except at 3fs/8 in the 4-way build (see below). This is the margin
+left against the reset ``OOB_RATIO``. In the 8-way and 16-way builds an
+in-band tone reads within 1.1 % of its own ratio.
+
+The levels below are in dBFS RMS against a full-scale sine, and the
+multitone of target 1 is eight tones at 137 + 218·k MHz (k = 0 … 7) at
+−13 dBFS RMS. It reads 0.427 with no channel excluded.
 
 In the 4-way build the taps four places away fall on the excluded channel
 itself, so the fill reads that channel's output y in place of the signal x.
@@ -318,34 +330,66 @@ The filled sample is off by 2^−6 · (x[m − 4] − y[m − 4] + x[m + 4] − 
 about 1/32 of the signal less 1/32 of the channel's output level. Like any
 error confined to one slot this reads 3 on its own, so it adds to the
 out-of-band reading and never hides an interferer, but it makes in-band
-windows invalid where the traffic has little difference energy. A −1 dBFS
-tone reads out of band below 64 MHz with the excluded channel at mid-scale
-and below 118 MHz with it at a rail. The multitone of the targets reads
-0.437 against 0.427 with no channel excluded.
+windows invalid where the traffic has little difference energy. The level
+term does not scale with the traffic, so the loss grows as the traffic falls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Traffic (4-way build, one channel excluded)
+     - Output of the excluded channel
+     - Out of band
+   * - −1 dBFS tone
+     - mid-scale
+     - below about 63 MHz
+   * - −1 dBFS tone
+     - at a rail
+     - below about 118 MHz
+   * - multitone of target 1, any level
+     - mid-scale
+     - never (reads 0.429)
+   * - multitone of target 1
+     - half of full scale
+     - at −25 dBFS RMS and below
+   * - multitone of target 1
+     - at a rail
+     - at −19 dBFS RMS and below (0.62 at −13 dBFS RMS)
+
+Nothing commits from such a window. Software sees it as
+``LOG_WINDOW_OUT_OF_BAND`` entries with ``EXCLUDE`` not zero in the 4-way
+build, and ``INVALID_COUNT`` advancing with ``WINDOW_COUNT``, while no
+interferer is present. The 8-way and 16-way builds are not affected.
 
 With two excluded channels within four places of each other, each fill
-reads the other channel's output with weights up to 0.8, and the filled
-slots carry most of those levels as fixed errors. In the 4-way build with
-two neighboring channels excluded the multitone of the targets reads 1.7
-with both channels at mid-scale and 3.1 with them at +0.8 and −0.8 of full
-scale, so every window is out of band and nothing commits while they stay
-excluded. With two neighboring channels excluded in the 16-way build it reads
-0.97 and 2.3. Such a mask follows the exclusion fault, which software must
-have cleared for calibration to run.
+reads the other channel's output with weights up to 0.8. In the 4-way build
+with two neighboring channels excluded at mid-scale the multitone of target
+1 reads 1.74, so every window is out of band. With their outputs far from
+mid-scale on opposite sides (half of full scale or more) the sums of the
+filled slots saturate, and the windows are invalid for saturation instead.
+Nothing commits in either case. With channels 0 and 2 excluded at mid-scale,
+however, an interferer alone between about 4.6 and 5.2 GHz reads below 1
+and the window is valid. In the 8-way and 16-way builds the reading with two
+excluded channels depends on their distance and levels (two neighbors at
+mid-scale read 0.97 in the 16-way build), and the offsets and gains commit
+whenever it is below the limit. Such a mask follows the exclusion fault,
+which software must have cleared for calibration to run.
 
-At exactly 3fs/8 in the 4-way build (4.8 GHz at 12.8 GS/s) the filled
-stream reads 0.59 at the worst phase. At −20 dBFS over four in-band tones at
-−18 dBFS, about a fifth of its phases pass the test. At the worst phase the
-three included slots hold exactly the samples of a tone at fs/8, and near it
-nearly so, and no test on them can tell the two apart. The same holds in the
-8-way build with two channels excluded four places apart. For the estimators
-such a window holds a tone at exactly fs/8 with a channel excluded, and their
-gating does not hold the gain and skew kinds for it. On the reference model,
-in the (4, 12) build with channel 1 excluded, the interferer at phase π/4 and
-a tone at exactly fs/8 and phase −π/4 give the same windows and commit the
-same gains, 2 % to 4 % away from the plant's. The same fs/8 tone with no
-channel excluded commits the plant's gains. The limit therefore lies with the
-estimates and not with the verdict.
+At 3fs/8 in the 4-way build (4.8 GHz at 12.8 GS/s) the filled stream reads
+0.59 at the worst phase. An interferer alone passes the test at about a
+tenth of its phases, and at −20 dBFS over tones at 137, 571, 1013 and
+1447 MHz at −18 dBFS each at about a fifth. An interferer whose phase drifts
+by less than about a tenth of a cycle over the window behaves in the same
+way. At the worst phase the three included slots hold exactly the samples of
+a tone at fs/8, and near it nearly so, and no test on them can tell the two
+apart. The same holds in the 8-way build with two channels excluded four
+places apart. For the estimators such a window holds a tone at exactly fs/8
+with a channel excluded, and their gating need not hold the gain and skew
+kinds for it. On the reference model, in the (4, 12) build with channel 1
+excluded, the interferer at phase π/4 and a tone at exactly fs/8 and phase
+−π/4 give the same windows and commit the same gains, 2 % to 4 % away from
+the plant's. The same fs/8 tone with no channel excluded commits the plant's
+gains. The limit therefore lies with the estimates and not with the verdict.
 
 Histogram runs
 --------------
