@@ -221,27 +221,12 @@ package sco_core_tb_pkg;
       end
     endfunction
 
-    function sco_command next_core_command();
-      string text;
-      string tokens[$];
-      sco_command command;
-      while ($fgets(text, stim_file) != 0) begin
-        stim_line++;
-        split(text, tokens);
-        if (tokens.size() == 0 || tokens[0].getc(0) == "#") begin
-          continue;
-        end
-        if (tokens[0] inside {"cfg", "ctrl", "swreq", "shadow", "fclear", "xclear", "lpop",
-                              "lclear", "capture", "hread", "hwrite"}) begin
-          command = parse_core_command(tokens);
-        end else begin
-          command = parse_command(tokens);
-        end
-        if (command != null) begin
-          return command;
-        end
+    virtual function sco_command parse_line(string tokens[$]);
+      if (tokens[0] inside {"cfg", "ctrl", "swreq", "shadow", "fclear", "xclear", "lpop",
+                            "lclear", "capture", "hread", "hwrite"}) begin
+        return parse_core_command(tokens);
       end
-      return null;
+      return parse_command(tokens);
     endfunction
 
     function sco_command parse_core_command(string tokens[$]);
@@ -251,6 +236,7 @@ package sco_core_tb_pkg;
       int count;
       string reason;
       command = new();
+      command.kind = COMMAND_CORE;
       command.line = stim_line;
       count = tokens.size() - 1;
       reason = "";
@@ -991,29 +977,14 @@ package sco_core_tb_pkg;
     endfunction
   endclass
 
-  // stimulus sequencing of tb_core, one call of plan() per cycle
-  class sco_core_bench;
-    string              directory;
-    sco_tally           tally;
-    sco_core_reader     reader;
-    sco_capture_writer  capture;
-    sco_stream_checker  stream;
-    sco_spare_driver    spare;
-    sco_counter_checker counters;
+  // the lines of tb_core
+  class sco_core_bench extends sco_replay_bench;
+    sco_core_reader     core_reader;
     sco_snap_reader     snaps;
     sco_event_checker   events;
 
     // inputs of the current cycle
-    longint             cycle;
     longint             origin;
-    logic               rst_n;
-    frame_t             frame;
-    bit                 in_reset;
-    bit                 reset_start;
-    bit                 first_after_reset;
-    logic               ready;
-    logic               clear;
-    logic               overrange_clear;
     cal_cfg_t           cfg;
     ctrl_t              ctrl;
     sw_req_t            request;
@@ -1025,17 +996,7 @@ package sco_core_tb_pkg;
     logic               log_clear;
     hist_start_t        capture_start;
     hist_req_t          hist_request;
-    lanemap_t           lanemap;
-    sco_command         flips[$];
-    sco_expected_frame  entry;
 
-    int                 reset_remaining;
-    int                 sync_remaining;
-    bit                 next_is_first;
-    bit                 stim_done;
-    longint             progress_cycle;
-    int                 frames;
-    int                 resets;
     int                 taken;
     int                 cancelled;
     int                 invariant_checks;
@@ -1056,26 +1017,17 @@ package sco_core_tb_pkg;
     int                 swap_checks;
 
     function new(string directory);
-      this.directory = directory;
-      tally = new();
-      reader = new(directory, tally);
-      capture = new();
-      stream = new(directory, tally, capture);
-      spare = new(directory, tally);
-      counters = new(directory, tally);
+      super.new(directory);
+      core_reader = new(directory, tally);
+      reader = core_reader;
       snaps = new(directory, tally);
-      events = new(directory, tally, reader);
-      cycle = -1;
+      events = new(directory, tally, core_reader);
       origin = -1;
-      ready = 1'b1;
-      clear = 1'b0;
-      overrange_clear = 1'b0;
       cfg = cal_cfg_reset();
       ctrl = '0;
       request = '0;
       shadow = '0;
       fault_clear = '0;
-      lanemap = lanemap_identity();
       newest = generation_reset();
       widen_bounds();
     endfunction
@@ -1120,12 +1072,8 @@ package sco_core_tb_pkg;
       tally.record(ok);
     endfunction
 
-    function bit open(string capture_path);
-      if (capture_path != "" && !capture.open(capture_path)) begin
-        $display("ERROR cannot write %s", capture_path);
-        return 1'b0;
-      end
-      if (!reader.open() || !reader.open_events()) begin
+    virtual function bit open(string capture_path);
+      if (!super.open(capture_path) || !core_reader.open_events()) begin
         return 1'b0;
       end
       counters.enabled = reader.open_counters();
@@ -1134,20 +1082,16 @@ package sco_core_tb_pkg;
 
     // the register file resets with the core, so waiting requests are dropped, while the
     // configuration and control inputs keep their levels like the stuck threshold does
-    function void begin_reset(int cycles);
-      reset_remaining = cycles;
-      reset_start = 1'b1;
-      stream.reset_began();
-      spare.abort();
+    virtual function void begin_reset(int cycles);
+      super.begin_reset(cycles);
       snaps.abort();
       request = '0;
-      lanemap = lanemap_identity();
       newest = generation_reset();
       hist_reads.delete();
       events.restart();
     endfunction
 
-    function bit allowed(sco_command command);
+    virtual function bit allowed(sco_command command);
       if (command.kind inside {COMMAND_GEN, COMMAND_TLOCK, COMMAND_STUCK}) begin
         reader.bad_line("stim.txt", command.line, "line not valid in core vectors");
         return 1'b0;
@@ -1163,14 +1107,7 @@ package sco_core_tb_pkg;
       return origin < 0 ? -1 : cycle - origin;
     endfunction
 
-    function void plan();
-      sco_command command;
-      sco_core_command core;
-      cycle++;
-      reset_start = 1'b0;
-      frame = '0;
-      clear = 1'b0;
-      overrange_clear = 1'b0;
+    virtual function void plan();
       shadow = '0;
       fault_clear = '0;
       exclude_clear = '0;
@@ -1178,64 +1115,7 @@ package sco_core_tb_pkg;
       log_clear = 1'b0;
       capture_start = '0;
       hist_request = '0;
-      flips.delete();
-      entry = null;
-      first_after_reset = 1'b0;
-      if (cycle == 0) begin
-        begin_reset(POWER_ON_CYCLES);
-      end
-      if (reset_remaining == 0 && sync_remaining == 0) begin
-        while (!stim_done) begin
-          command = reader.next_core_command();
-          if (command == null) begin
-            stim_done = 1'b1;
-            break;
-          end
-          progress_cycle = cycle;
-          if ($cast(core, command)) begin
-            apply_core(core);
-            continue;
-          end
-          if (!allowed(command)) begin
-            continue;
-          end
-          if (command.kind == COMMAND_RESET) begin
-            begin_reset(command.cycles);
-            break;
-          end
-          if (command.kind == COMMAND_FRAME) begin
-            add_frame(command);
-            break;
-          end
-          apply(command);
-        end
-      end
-
-      // reset and synchronizer cycles
-      if (reset_remaining > 0) begin
-        rst_n = 1'b0;
-        in_reset = 1'b1;
-        progress_cycle = cycle;
-        reset_remaining--;
-        if (reset_remaining == 0) begin
-          sync_remaining = SYNC_CYCLES;
-          resets++;
-        end
-      end else if (sync_remaining > 0) begin
-        rst_n = 1'b1;
-        in_reset = 1'b1;
-        progress_cycle = cycle;
-        sync_remaining--;
-        next_is_first = sync_remaining == 0;
-      end else begin
-        rst_n = 1'b1;
-        in_reset = 1'b0;
-        first_after_reset = next_is_first;
-        next_is_first = 1'b0;
-        if (entry != null) begin
-          entry.first_after_reset = first_after_reset;
-        end
-      end
+      super.plan();
 
       // events of this cycle, and the snapshot read to present
       if (origin >= 0) begin
@@ -1247,59 +1127,21 @@ package sco_core_tb_pkg;
       snap_request = snaps.drive(!in_reset);
     endfunction
 
-    function void add_frame(sco_command command);
-      beat_t expected;
-      counters_t expected_counters;
+    virtual function void add_frame(sco_command command);
       if (origin < 0) begin
         origin = cycle;
         snaps.origin = cycle;
       end
-      frame = command.frame;
-      entry = new();
-      entry.drive_cycle = cycle;
-      entry.frame_index = frames;
-      entry.line = command.line;
-      entry.frame = frame;
-      entry.lanemap = lanemap;
-      if (!reader.next_expect(expected)) begin
-        tally.fail($sformatf("%s expect.txt ends before frame %0d (stim.txt:%0d)", directory, frames,
-                             command.line));
-        expected = '0;
-      end
-      entry.expected = expected;
-      stream.push(entry);
-      if (counters.enabled) begin
-        if (!reader.next_counters(expected_counters)) begin
-          tally.fail($sformatf("%s counters.txt ends before frame %0d (stim.txt:%0d)", directory,
-                               frames, command.line));
-          expected_counters = '0;
-        end
-        counters.push(entry, expected_counters);
-      end
-      frames++;
+      super.add_frame(command);
     endfunction
 
     virtual function void apply(sco_command command);
-      case (command.kind)
-        COMMAND_TWRITE, COMMAND_TREAD, COMMAND_TVERIFY: begin
-          spare.push(command);
-        end
-        COMMAND_TCLEAR: begin
-          clear = 1'b1;
-          spare.disturb(cycle);
-        end
-        COMMAND_FLIP: begin
-          flips.push_back(command);
-        end
-        COMMAND_READY: begin
-          ready = command.level;
-        end
-        COMMAND_OCLEAR: begin
-          overrange_clear = 1'b1;
-        end
-        default: begin
-        end
-      endcase
+      sco_core_command core;
+      if (command.kind == COMMAND_CORE && $cast(core, command)) begin
+        apply_core(core);
+      end else begin
+        super.apply(command);
+      end
     endfunction
 
     function void apply_core(sco_core_command command);
@@ -1402,10 +1244,6 @@ package sco_core_tb_pkg;
       tally.record(ok);
     endfunction
 
-    function bit port_enable();
-      return !in_reset;
-    endfunction
-
     // a token moves the lane map of later frames and may change the spare's verified bit
     function void sample_outputs(core_outputs_t seen);
       if (in_reset && origin >= 0) begin
@@ -1447,27 +1285,12 @@ package sco_core_tb_pkg;
     endfunction
 
     virtual function bit finished();
-      return stim_done && reset_remaining == 0 && sync_remaining == 0 && stream.idle()
-          && spare.idle() && counters.idle() && snaps.idle() && events.idle()
-          && hist_reads.size() == 0;
-    endfunction
-
-    function bit stalled(int unsigned limit);
-      return cycle - progress_cycle > longint'(limit);
+      return super.finished() && snaps.idle() && events.idle() && hist_reads.size() == 0;
     endfunction
 
     function bit summary();
-      beat_t unused;
-      counters_t unused_counters;
-      if (reader.next_expect(unused)) begin
-        tally.fail($sformatf("%s expect.txt has more lines than stim.txt has frames", directory));
-      end
-      if (counters.enabled && reader.next_counters(unused_counters)) begin
-        tally.fail($sformatf("%s counters.txt has more lines than stim.txt has frames", directory));
-      end
-      reader.close();
-      reader.close_events();
-      capture.close();
+      close_vectors();
+      core_reader.close_events();
       $display("%s: %0d frames, %0d compared, %0d counter checks, %0d resets, %0d events (%0d tokens, %0d decisions, %0d log entries, %0d runs), %0d state checks, %0d snapshot reads, %0d histogram reads, %0d requests taken, %0d cancelled, %0d invariant checks, %0d table swaps checked",
                directory, frames, stream.compared, counters.compared, resets, events.checked,
                events.tokens, events.decisions, events.log_entries, events.runs,

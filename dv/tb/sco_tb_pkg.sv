@@ -74,7 +74,8 @@ package sco_tb_pkg;
     COMMAND_APB,
     COMMAND_STUCK,
     COMMAND_OCLEAR,
-    COMMAND_EXCLUDE
+    COMMAND_EXCLUDE,
+    COMMAND_CORE
   } command_e;
 
   // one stim.txt line
@@ -358,12 +359,17 @@ package sco_tb_pkg;
         if (tokens.size() == 0 || tokens[0].getc(0) == "#") begin
           continue;
         end
-        command = parse_command(tokens);
+        command = parse_line(tokens);
         if (command != null) begin
           return command;
         end
       end
       return null;
+    endfunction
+
+    // a reader of further line kinds extends this
+    virtual function sco_command parse_line(string tokens[$]);
+      return parse_command(tokens);
     endfunction
 
     function sco_command parse_command(string tokens[$]);
@@ -1324,16 +1330,14 @@ package sco_tb_pkg;
     endfunction
   endclass
 
-  // stimulus sequencing shared by both testbenches, one call of plan() per cycle
-  class sco_bench;
-    string             directory;
-    bit                datapath;
-    sco_tally          tally;
-    sco_vector_reader  reader;
-    sco_capture_writer capture;
-    sco_stream_checker stream;
-    sco_apb_master     apb;
-    sco_spare_driver   spare;
+  // stimulus sequencing of the replay testbenches, one call of plan() per cycle
+  class sco_replay_bench;
+    string              directory;
+    sco_tally           tally;
+    sco_vector_reader   reader;
+    sco_capture_writer  capture;
+    sco_stream_checker  stream;
+    sco_spare_driver    spare;
     sco_counter_checker counters;
 
     // state of the current cycle
@@ -1344,12 +1348,8 @@ package sco_tb_pkg;
     bit                reset_start;
     bit                first_after_reset;
     logic              ready;
-    logic              lock;
     logic              clear;
-    logic [RUN_W-1:0]  threshold;
-    logic [NUM_CHANNELS-1:0] excluded;
     logic              overrange_clear;
-    generation_t       pending;
     lanemap_t          lanemap;
     sco_command        flips[$];
     sco_expected_frame entry;
@@ -1362,67 +1362,43 @@ package sco_tb_pkg;
     int                frames;
     int                resets;
 
-    function new(string directory, bit datapath, int apb_max_wait);
+    // the reader is made by the subclass, which knows its line kinds
+    function new(string directory);
       this.directory = directory;
-      this.datapath = datapath;
       tally = new();
-      reader = new(directory, tally);
       capture = new();
       stream = new(directory, tally, capture);
-      apb = new(directory, tally, apb_max_wait);
       spare = new(directory, tally);
       counters = new(directory, tally);
       cycle = -1;
       ready = 1'b1;
-      lock = 1'b0;
-      threshold = '0;
-      excluded = '0;
+      clear = 1'b0;
       overrange_clear = 1'b0;
-      pending = generation_reset();
       lanemap = lanemap_identity();
     endfunction
 
-    function bit open(string capture_path);
+    virtual function bit open(string capture_path);
       if (capture_path != "" && !capture.open(capture_path)) begin
         $display("ERROR cannot write %s", capture_path);
         return 1'b0;
       end
-      if (!reader.open()) begin
-        return 1'b0;
-      end
-      counters.enabled = datapath && reader.open_counters();
-      return 1'b1;
+      return reader.open();
     endfunction
 
-    function void begin_reset(int cycles);
+    virtual function void begin_reset(int cycles);
       reset_remaining = cycles;
       reset_start = 1'b1;
       stream.reset_began();
-      apb.abort();
       spare.abort();
       lanemap = lanemap_identity();
     endfunction
 
-    function bit allowed(sco_command command);
-      if (!datapath && command.kind inside {COMMAND_GEN, COMMAND_TWRITE, COMMAND_TREAD,
-          COMMAND_TCLEAR, COMMAND_TVERIFY, COMMAND_TLOCK, COMMAND_FLIP, COMMAND_STUCK,
-          COMMAND_OCLEAR, COMMAND_EXCLUDE}) begin
-        reader.bad_line("stim.txt", command.line, "line only valid in datapath vectors");
-        return 1'b0;
-      end
-      if (datapath && command.kind == COMMAND_APB) begin
-        reader.bad_line("stim.txt", command.line, "line only valid in top-level vectors");
-        return 1'b0;
-      end
-      if (!datapath && command.kind == COMMAND_FRAME && command.frame.token) begin
-        reader.bad_line("stim.txt", command.line, "token set in top-level vectors");
-        command.frame.token = 1'b0;
-      end
+    virtual function bit allowed(sco_command command);
       return 1'b1;
     endfunction
 
     // reads stim.txt up to the next frame or reset line and sets this cycle's inputs
-    function void plan();
+    virtual function void plan();
       sco_command command;
       cycle++;
       reset_start = 1'b0;
@@ -1485,14 +1461,10 @@ package sco_tb_pkg;
       end
     endfunction
 
-    function void add_frame(sco_command command);
+    virtual function void add_frame(sco_command command);
       beat_t expected;
       counters_t expected_counters;
       frame = command.frame;
-      if (frame.token) begin
-        lanemap = pending.lanemap;
-        spare.disturb(cycle);
-      end
       entry = new();
       entry.drive_cycle = cycle;
       entry.frame_index = frames;
@@ -1517,11 +1489,9 @@ package sco_tb_pkg;
       frames++;
     endfunction
 
-    function void apply(sco_command command);
+    // lines that every replay testbench takes
+    virtual function void apply(sco_command command);
       case (command.kind)
-        COMMAND_GEN: begin
-          pending = command.generation;
-        end
         COMMAND_TWRITE, COMMAND_TREAD, COMMAND_TVERIFY: begin
           spare.push(command);
         end
@@ -1529,26 +1499,14 @@ package sco_tb_pkg;
           clear = 1'b1;
           spare.disturb(cycle);
         end
-        COMMAND_TLOCK: begin
-          lock = command.level;
-        end
         COMMAND_FLIP: begin
           flips.push_back(command);
         end
         COMMAND_READY: begin
           ready = command.level;
         end
-        COMMAND_STUCK: begin
-          threshold = command.threshold;
-        end
         COMMAND_OCLEAR: begin
           overrange_clear = 1'b1;
-        end
-        COMMAND_EXCLUDE: begin
-          excluded = command.excluded;
-        end
-        COMMAND_APB: begin
-          apb.push(command);
         end
         default: begin
         end
@@ -1560,24 +1518,31 @@ package sco_tb_pkg;
       return !in_reset;
     endfunction
 
-    function bit finished();
+    virtual function bit finished();
       return stim_done && reset_remaining == 0 && sync_remaining == 0 && stream.idle()
-          && apb.idle() && spare.idle() && counters.idle();
+          && spare.idle() && counters.idle();
     endfunction
 
     function bit stalled(int unsigned limit);
       return cycle - progress_cycle > longint'(limit);
     endfunction
 
-    // outputs that must be low while the internal reset is asserted
-    function void check_low(string name, logic value);
-      if (in_reset && !reset_start && value !== 1'b0) begin
-        tally.fail($sformatf("%s cycle %0d %s %b during reset", directory, cycle, name, value));
+    // end of the run, with a failure when the watchdog expires first
+    function bit stop(int watchdog);
+      if (finished()) begin
+        return 1'b1;
       end
+      if (stalled(watchdog)) begin
+        $display("FAIL %s watchdog expired after %0d cycles without progress", directory,
+                 watchdog);
+        tally.record(1'b0);
+        return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
-    function bit summary();
-      string extra;
+    // lines left in expect.txt or counters.txt fail
+    function void close_vectors();
       beat_t unused;
       counters_t unused_counters;
       if (reader.next_expect(unused)) begin
@@ -1588,6 +1553,104 @@ package sco_tb_pkg;
       end
       reader.close();
       capture.close();
+    endfunction
+  endclass
+
+  // the lines of tb_top and tb_datapath
+  class sco_bench extends sco_replay_bench;
+    bit                      datapath;
+    sco_apb_master           apb;
+    logic                    lock;
+    logic [RUN_W-1:0]        threshold;
+    logic [NUM_CHANNELS-1:0] excluded;
+    generation_t             pending;
+
+    function new(string directory, bit datapath, int apb_max_wait);
+      super.new(directory);
+      this.datapath = datapath;
+      reader = new(directory, tally);
+      apb = new(directory, tally, apb_max_wait);
+      lock = 1'b0;
+      threshold = '0;
+      excluded = '0;
+      pending = generation_reset();
+    endfunction
+
+    virtual function bit open(string capture_path);
+      if (!super.open(capture_path)) begin
+        return 1'b0;
+      end
+      counters.enabled = datapath && reader.open_counters();
+      return 1'b1;
+    endfunction
+
+    virtual function void begin_reset(int cycles);
+      super.begin_reset(cycles);
+      apb.abort();
+    endfunction
+
+    virtual function bit allowed(sco_command command);
+      if (!datapath && command.kind inside {COMMAND_GEN, COMMAND_TWRITE, COMMAND_TREAD,
+          COMMAND_TCLEAR, COMMAND_TVERIFY, COMMAND_TLOCK, COMMAND_FLIP, COMMAND_STUCK,
+          COMMAND_OCLEAR, COMMAND_EXCLUDE}) begin
+        reader.bad_line("stim.txt", command.line, "line only valid in datapath vectors");
+        return 1'b0;
+      end
+      if (datapath && command.kind == COMMAND_APB) begin
+        reader.bad_line("stim.txt", command.line, "line only valid in top-level vectors");
+        return 1'b0;
+      end
+      if (!datapath && command.kind == COMMAND_FRAME && command.frame.token) begin
+        reader.bad_line("stim.txt", command.line, "token set in top-level vectors");
+        command.frame.token = 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    virtual function void add_frame(sco_command command);
+      if (command.frame.token) begin
+        lanemap = pending.lanemap;
+        spare.disturb(cycle);
+      end
+      super.add_frame(command);
+    endfunction
+
+    virtual function void apply(sco_command command);
+      case (command.kind)
+        COMMAND_GEN: begin
+          pending = command.generation;
+        end
+        COMMAND_TLOCK: begin
+          lock = command.level;
+        end
+        COMMAND_STUCK: begin
+          threshold = command.threshold;
+        end
+        COMMAND_EXCLUDE: begin
+          excluded = command.excluded;
+        end
+        COMMAND_APB: begin
+          apb.push(command);
+        end
+        default: begin
+          super.apply(command);
+        end
+      endcase
+    endfunction
+
+    virtual function bit finished();
+      return super.finished() && apb.idle();
+    endfunction
+
+    // outputs that must be low while the internal reset is asserted
+    function void check_low(string name, logic value);
+      if (in_reset && !reset_start && value !== 1'b0) begin
+        tally.fail($sformatf("%s cycle %0d %s %b during reset", directory, cycle, name, value));
+      end
+    endfunction
+
+    function bit summary();
+      close_vectors();
       $display("%s: %0d frames, %0d compared, %0d counter checks, %0d resets, first cycle after reset: %0d valid frames, %0d apb accesses",
                directory, frames, stream.compared, counters.compared, resets, stream.first_frames,
                apb.first_accesses);

@@ -1,13 +1,6 @@
   `include "sco_clock.svh"
+  `include "sco_stream_ports.svh"
 
-  logic                  rst_n;
-  logic                  adc_valid;
-  code_t [NUM_LANES-1:0] adc_code;
-  logic [NUM_LANES-1:0]  adc_ovr;
-  logic                  tvalid;
-  logic                  tready;
-  logic [TDATA_W-1:0]    tdata;
-  logic [TUSER_W-1:0]    tuser;
   apb_req_t              apb_request;
   logic                  pready;
   logic [APB_DATA_W-1:0] prdata;

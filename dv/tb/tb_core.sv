@@ -11,16 +11,9 @@ module tb_core;
   import sco_core_tb_pkg::*;
 
   `include "sco_clock.svh"
+  `include "sco_stream_ports.svh"
 
-  logic                              rst_n;
   logic                              rst_sync_n;
-  logic                              adc_valid;
-  code_t [NUM_LANES-1:0]             adc_code;
-  logic [NUM_LANES-1:0]              adc_ovr;
-  logic                              tvalid;
-  logic                              tready;
-  logic [TDATA_W-1:0]                tdata;
-  logic [TUSER_W-1:0]                tuser;
   cal_cfg_t                          cfg;
   ctrl_t                             ctrl;
   sw_req_t                           sw_req;
@@ -138,8 +131,6 @@ module tb_core;
     string directory;
     string capture_path;
     int watchdog;
-    beat_t seen;
-    sco_expected_frame entry;
     longint drive_time;
 
     replay_plusargs(directory, capture_path, watchdog);
@@ -152,18 +143,8 @@ module tb_core;
     forever begin
       drive_time = $time;
       bench.plan();
-
-      // rst_n may start low from the random initial state, which gives no falling edge, so
-      // raise it for one step to be sure the power-on reset clears the synchronizer
-      if (bench.cycle == 0) begin
-        rst_n = 1'b1;
-        #1;
-      end
-      rst_n = bench.rst_n;
-      adc_valid = bench.frame.valid;
-      adc_code = bench.frame.code;
-      adc_ovr = bench.frame.overrange;
-      tready = bench.ready;
+      raise_first_reset(bench);
+      drive_stream(bench);
       cfg = bench.cfg;
       ctrl = bench.ctrl;
       sw_req = bench.request;
@@ -181,27 +162,14 @@ module tb_core;
       flip_bits(bench.flips);
 
       #(longint'(SAMPLE_DELAY) - ($time - drive_time));
-      parity.record(bench.cycle, parity_chan);
-      seen.valid = tvalid;
-      seen.user = tuser;
-      seen.data = tdata;
-      entry = bench.stream.sample(bench.cycle, seen, tready, 1'b1, overrun, bench.reset_start);
-      if (!bench.reset_start) begin
-        parity.check(entry, tready);
-      end
+      sample_stream_parity(bench, parity, parity_chan, overrun);
       bench.snaps.sample(bench.cycle, snap_gnt, snap_rsp, bench.reset_start);
       if (bench.cycle > 0) begin
         bench.counters.sample(bench.cycle, stuck, overrange_count);
       end
       sample_core(bench);
 
-      if (bench.finished()) begin
-        break;
-      end
-      if (bench.stalled(watchdog)) begin
-        $display("FAIL %s watchdog expired after %0d cycles without progress", directory,
-                 watchdog);
-        bench.tally.record(1'b0);
+      if (bench.stop(watchdog)) begin
         break;
       end
       @(negedge clk);

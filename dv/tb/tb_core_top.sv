@@ -107,8 +107,6 @@ module tb_core_top;
     string directory;
     string capture_path;
     int watchdog;
-    beat_t seen;
-    sco_expected_frame entry;
     longint drive_time;
     tbl_req_t tbl_expected;
     logic verify_expected;
@@ -125,30 +123,15 @@ module tb_core_top;
     forever begin
       drive_time = $time;
       bench.plan();
-      if (bench.cycle == 0) begin
-        rst_n = 1'b1;
-        #1;
-      end
-      rst_n = bench.rst_n;
-      adc_valid = bench.frame.valid;
-      adc_code = bench.frame.code;
-      adc_ovr = bench.frame.overrange;
-      tready = bench.ready;
+      raise_first_reset(bench);
+      drive_stream(bench);
       apb_request = extras.drive(bench.apb, bench.apb.drive(bench.port_enable(),
                                                             bench.first_after_reset));
       bench.spare.drive(bench.port_enable(), tbl_expected, verify_expected);
       flip_bits(bench.flips);
 
       #(longint'(SAMPLE_DELAY) - ($time - drive_time));
-      parity.record(bench.cycle, `SCO_CORE.parity_chan_o);
-      seen.valid = tvalid;
-      seen.user = tuser;
-      seen.data = tdata;
-      entry = bench.stream.sample(bench.cycle, seen, tready, 1'b1, `SCO_CORE.overrun_o,
-                                  bench.reset_start);
-      if (!bench.reset_start) begin
-        parity.check(entry, tready);
-      end
+      sample_stream_parity(bench, parity, `SCO_CORE.parity_chan_o, `SCO_CORE.overrun_o);
       if (!bench.in_reset && bench.origin >= 0) begin
         check_inputs(tbl_expected, verify_expected);
       end
@@ -169,13 +152,7 @@ module tb_core_top;
       // the core's own checks, on its outputs inside sco_top
       sample_core(bench);
 
-      if (bench.finished()) begin
-        break;
-      end
-      if (bench.stalled(watchdog)) begin
-        $display("FAIL %s watchdog expired after %0d cycles without progress", directory,
-                 watchdog);
-        bench.tally.record(1'b0);
+      if (bench.stop(watchdog)) begin
         break;
       end
       @(negedge clk);

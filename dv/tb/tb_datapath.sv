@@ -9,12 +9,9 @@ module tb_datapath;
   import sco_tb_pkg::*;
 
   `include "sco_clock.svh"
+  `include "sco_stream_ports.svh"
 
-  logic                                rst_n;
   logic                                rst_sync_n;
-  logic                                adc_valid;
-  code_t [NUM_LANES-1:0]               adc_code;
-  logic [NUM_LANES-1:0]                adc_ovr;
   logic                                token;
   generation_t                         pending;
   logic [RUN_W-1:0]                    stuck_threshold;
@@ -33,10 +30,6 @@ module tb_datapath;
   logic                                spare_clear;
   logic                                verify_start;
   spare_status_t                       spare_status;
-  logic                                tvalid;
-  logic                                tready;
-  logic [TDATA_W-1:0]                  tdata;
-  logic [TUSER_W-1:0]                  tuser;
   logic                                overrun;
 
   sco_bench          bench;
@@ -113,8 +106,6 @@ module tb_datapath;
     string directory;
     string capture_path;
     int watchdog;
-    beat_t seen;
-    sco_expected_frame entry;
     longint drive_time;
 
     replay_plusargs(directory, capture_path, watchdog);
@@ -127,13 +118,9 @@ module tb_datapath;
     forever begin
       drive_time = $time;
       bench.plan();
-      rst_n = bench.rst_n;
-      adc_valid = bench.frame.valid;
-      adc_code = bench.frame.code;
-      adc_ovr = bench.frame.overrange;
+      drive_stream(bench);
       token = bench.frame.token;
       pending = bench.pending;
-      tready = bench.ready;
       spare_lock = bench.lock;
       spare_clear = bench.clear;
       stuck_threshold = bench.threshold;
@@ -149,14 +136,7 @@ module tb_datapath;
       flip_bits(bench.flips);
 
       #(longint'(SAMPLE_DELAY) - ($time - drive_time));
-      parity.record(bench.cycle, parity_chan);
-      seen.valid = tvalid;
-      seen.user = tuser;
-      seen.data = tdata;
-      entry = bench.stream.sample(bench.cycle, seen, tready, 1'b1, overrun, bench.reset_start);
-      if (!bench.reset_start) begin
-        parity.check(entry, tready);
-      end
+      sample_stream_parity(bench, parity, parity_chan, overrun);
       check_code_frame(bench.cycle);
       bench.spare.sample(bench.cycle, tbl_ready, tbl_rsp, tbl_refused, spare_status, spare_lock,
                          bench.reset_start);
@@ -166,13 +146,7 @@ module tb_datapath;
         bench.counters.sample(bench.cycle, stuck, overrange_count);
       end
 
-      if (bench.finished()) begin
-        break;
-      end
-      if (bench.stalled(watchdog)) begin
-        $display("FAIL %s watchdog expired after %0d cycles without progress", directory,
-                 watchdog);
-        bench.tally.record(1'b0);
+      if (bench.stop(watchdog)) begin
         break;
       end
       @(negedge clk);

@@ -36,7 +36,6 @@ module tb_top;
     string capture_path;
     int apb_max_wait;
     int watchdog;
-    beat_t seen;
     apb_rsp_t response;
     bit completing;
     bit reading;
@@ -61,19 +60,12 @@ module tb_top;
 
     forever begin
       bench.plan();
-      rst_n = bench.rst_n;
-      adc_valid = bench.frame.valid;
-      adc_code = bench.frame.code;
-      adc_ovr = bench.frame.overrange;
-      tready = bench.ready;
+      drive_stream(bench);
       apb_request = extras.drive(bench.apb, bench.apb.drive(bench.port_enable(),
                                                             bench.first_after_reset));
 
       #(SAMPLE_DELAY);
-      seen.valid = tvalid;
-      seen.user = tuser;
-      seen.data = tdata;
-      void'(bench.stream.sample(bench.cycle, seen, tready, 1'b0, 1'b0, bench.reset_start));
+      void'(sample_stream(bench, 1'b0, 1'b0));
       response.pready = pready;
       response.prdata = prdata;
       response.pslverr = pslverr;
@@ -112,13 +104,7 @@ module tb_top;
       bench.check_low("PREADY", pready);
       bench.check_low("irq", irq);
 
-      if (bench.finished()) begin
-        break;
-      end
-      if (bench.stalled(watchdog)) begin
-        $display("FAIL %s watchdog expired after %0d cycles without progress", directory,
-                 watchdog);
-        bench.tally.record(1'b0);
+      if (bench.stop(watchdog)) begin
         break;
       end
       @(negedge clk);
