@@ -4,59 +4,12 @@ module tb_xstart;
   timeprecision 1ps;
 
   import sco_pkg::*;
+  import sco_tb_pkg::*;
 
-  localparam int unsigned HALF_PERIOD = 1250;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned CHECK_CYCLES = 400;
 
-  logic                    clk;
-  logic                    rst_n;
-  logic                    adc_valid;
-  code_t [NUM_LANES-1:0]   adc_code;
-  logic [NUM_LANES-1:0]    adc_ovr;
-  logic                    tvalid;
-  logic                    tready;
-  logic [TDATA_W-1:0]      tdata;
-  logic [TUSER_W-1:0]      tuser;
-  logic                    psel;
-  logic                    penable;
-  logic                    pwrite;
-  logic [APB_ADDR_W-1:0]   paddr;
-  logic [APB_DATA_W-1:0]   pwdata;
-  logic [APB_DATA_W/8-1:0] pstrb;
-  logic [2:0]              pprot;
-  logic                    pready;
-  logic [APB_DATA_W-1:0]   prdata;
-  logic                    pslverr;
-  logic                    irq;
-
-  sco_top u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .adc_valid_i    (adc_valid),
-    .adc_code_i     (adc_code),
-    .adc_ovr_i      (adc_ovr),
-    .m_axis_tvalid_o(tvalid),
-    .m_axis_tready_i(tready),
-    .m_axis_tdata_o (tdata),
-    .m_axis_tuser_o (tuser),
-    .psel_i         (psel),
-    .penable_i      (penable),
-    .pwrite_i       (pwrite),
-    .paddr_i        (paddr),
-    .pwdata_i       (pwdata),
-    .pstrb_i        (pstrb),
-    .pprot_i        (pprot),
-    .pready_o       (pready),
-    .prdata_o       (prdata),
-    .pslverr_o      (pslverr),
-    .irq_o          (irq)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
+  `include "sco_top_harness.svh"
 
   // Only the reset and the valid and select inputs are driven. Every register, RAM word and
   // data input stays unknown, as after power-up.
@@ -67,13 +20,9 @@ module tb_xstart;
     adc_code = 'x;
     adc_ovr = 'x;
     tready = 1'b1;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 'x;
-    paddr = 'x;
-    pwdata = 'x;
-    pstrb = 'x;
-    pprot = 'x;
+    apb_request = 'x;
+    apb_request.psel = 1'b0;
+    apb_request.penable = 1'b0;
 
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
@@ -81,7 +30,7 @@ module tb_xstart;
     unknown = 0;
     for (int unsigned cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(posedge clk);
-      #(HALF_PERIOD / 2);
+      #(SAMPLE_DELAY);
       if ($isunknown({tvalid, tuser, pready, pslverr, irq})) begin
         if (unknown < 10) begin
           $display("FAIL cycle %0d after reset: tvalid %b tuser %h pready %b pslverr %b irq %b",
