@@ -102,9 +102,9 @@ PNR_XSTART = $(PNR_DIR)/xstart
 
 pnr-xstart:
 	rm -rf $(PNR_XSTART) && mkdir -p $(PNR_XSTART)
-	printf '%s\n' -f rtl/sco_top.f dv/tb/tb_xstart.sv > $(PNR_XSTART)/rtl.f
-	printf '%s\n' +incdir+rtl rtl/sco_pkg.sv dv/tb/tb_xstart.sv $(PNR_RESULTS)/6_final.v \
-	  -f rtl/asap7/models.f $(STDCELL_MODELS) > $(PNR_XSTART)/routed.f
+	printf '%s\n' -f dv/tb/tb_xstart.f > $(PNR_XSTART)/rtl.f
+	printf '%s\n' +incdir+rtl +incdir+dv/tb rtl/sco_pkg.sv dv/tb/sco_tb_pkg.sv dv/tb/tb_xstart.sv \
+	  $(PNR_RESULTS)/6_final.v -f rtl/asap7/models.f $(STDCELL_MODELS) > $(PNR_XSTART)/routed.f
 	poppy sim --timescale 1ps/1ps -f $(PNR_XSTART)/rtl.f --top tb_xstart --seed 1 \
 	  > $(PNR_XSTART)/rtl.log 2>&1; echo $$? > $(PNR_XSTART)/rtl.status
 	poppy sim --timescale 1ps/1ps -nospecify -f $(PNR_XSTART)/routed.f $(PNR_DEFINES) --top tb_xstart --seed 1 \
