@@ -1541,6 +1541,14 @@ package sco_tb_pkg;
       return 1'b0;
     endfunction
 
+    // the counters may hold any value until the first edge of the power-on reset
+    function void sample_counters(logic [NUM_LANES-1:0] stuck,
+                                  logic [NUM_LANES-1:0][COUNT_W-1:0] count);
+      if (cycle > 0) begin
+        counters.sample(cycle, stuck, count);
+      end
+    endfunction
+
     // lines left in expect.txt or counters.txt fail
     function void close_vectors();
       beat_t unused;

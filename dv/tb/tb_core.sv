@@ -164,9 +164,7 @@ module tb_core;
       #(longint'(SAMPLE_DELAY) - ($time - drive_time));
       sample_stream_parity(bench, parity, parity_chan, overrun);
       bench.snaps.sample(bench.cycle, snap_gnt, snap_rsp, bench.reset_start);
-      if (bench.cycle > 0) begin
-        bench.counters.sample(bench.cycle, stuck, overrange_count);
-      end
+      bench.sample_counters(stuck, overrange_count);
       sample_core(bench);
 
       if (bench.stop(watchdog)) begin

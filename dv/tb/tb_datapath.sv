@@ -140,11 +140,7 @@ module tb_datapath;
       check_code_frame(bench.cycle);
       bench.spare.sample(bench.cycle, tbl_ready, tbl_rsp, tbl_refused, spare_status, spare_lock,
                          bench.reset_start);
-
-      // the counters may hold any value until the first edge of the power-on reset
-      if (bench.cycle > 0) begin
-        bench.counters.sample(bench.cycle, stuck, overrange_count);
-      end
+      bench.sample_counters(stuck, overrange_count);
 
       if (bench.stop(watchdog)) begin
         break;
