@@ -61,9 +61,13 @@ test: | build
 	wait $$model; models=$$?; cat $$logs/model $$logs/benches; rm -rf $$logs; \
 	test $$models -eq 0 -a $$benches -eq 0
 
-# the target runs of hours, outside continuous integration
+# the target runs of hours, outside continuous integration. The model holds a whole W = 16 run in
+# memory, up to 8 GB for the sweeps of target 1, so the job count follows the free memory at 8 GB
+# a job.
+LONG_JOB_MEMORY_MB ?= 8000
+
 test-long:
-	$(VERILATOR_CACHE) python3 dv/run_tests.py --long --jobs $(NPROC)
+	$(VERILATOR_CACHE) SCO_JOB_MEMORY_MB=$(LONG_JOB_MEMORY_MB) python3 dv/run_tests.py --long --jobs $(NPROC)
 
 model-targets:
 	cd dv/model && python3 targets.py --window-log2 16 --windows 16 --seeds 1,2,3

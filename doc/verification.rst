@@ -101,7 +101,10 @@ same name with ``_all`` in ``make test-long``, which also holds the target
 runs of hours.
 
 ``dv/run_tests.py`` takes one job per processor (``nproc``), fewer where the
-free memory gives less than 2.5 GB a job. It starts the task that heads the
+free memory gives less than 2.5 GB a job. ``make test-long`` counts 8 GB a
+job (``LONG_JOB_MEMORY_MB``), because the model holds a whole W = 16 run in
+memory while it writes the vectors of a target run or measures its spurs
+(7 GB for ``target_spur_a``). It starts the task that heads the
 longest remaining chain first, where a chain is a Verilator build or a vector
 folder followed by the longest run that needs it. The lengths are the
 processor times of the last run in ``build/test/times.tsv``, else those of
@@ -648,6 +651,42 @@ after reset is loaded before any access can change it.
    * - ``top_target_spur_b``
      - exists, long
      - ``core_target_spur_b`` through the register file
+   * - ``top_target_spur_alias``
+     - exists, long
+     - ``core_target_spur_alias`` through the register file
+   * - ``top_target_spur_skew_pattern``
+     - exists, long
+     - ``core_target_spur_skew_pattern`` through the register file
+   * - ``top_target_spur_8way``
+     - exists, long
+     - ``core_target_spur_ways`` through the register file
+   * - ``top_target_spur_4way``
+     - exists, long
+     - ``core_target_spur_ways`` through the register file
+   * - ``top_target_convergence_multitone_1``
+     - exists, long
+     - ``core_target_convergence_multitone_1`` through the register file
+   * - ``top_target_convergence_multitone_2``
+     - exists, long
+     - ``core_target_convergence_multitone_2`` through the register file
+   * - ``top_target_convergence_multitone_3``
+     - exists, long
+     - ``core_target_convergence_multitone_3`` through the register file
+   * - ``top_target_convergence_multitone_4``
+     - exists, long
+     - ``core_target_convergence_multitone_4`` through the register file
+   * - ``top_target_convergence_multitone_5``
+     - exists, long
+     - ``core_target_convergence_multitone_5`` through the register file
+   * - ``top_target_convergence_skew_pattern``
+     - exists, long
+     - ``core_target_convergence_skew_pattern`` through the register file
+   * - ``top_target_convergence_corners``
+     - exists, long
+     - ``core_target_convergence_corners`` through the register file
+   * - ``top_target_dnl_triangle``
+     - exists, long
+     - ``core_target_dnl_triangle`` through the register file
    * - ``top_case1_broadband``
      - exists, long
      - ``core_case1_broadband`` through the register file
@@ -1523,6 +1562,42 @@ plant, and takes one record of each.
 The target is met when every interleaving spur of every record of the sweep
 and of the broadband measurement is below −70 dBFS.
 
+The sweep is split over the runs below. Each converges first as above and
+keeps adaptation running while its tones step, four periods each, with one
+record a period. A build takes the first M values of each plant list of its
+scenario.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 28 30
+
+   * - Test
+     - Build
+     - Plant
+     - Tones (MHz)
+   * - ``target_spur_a``
+     - (16, 12)
+     - seed 701
+     - 100 to 900 in steps of 100, 399, 401, 799 and 801
+   * - ``target_spur_b``
+     - (16, 12)
+     - seed 702
+     - 1000 to 1800 in steps of 100, 1199, 1201, 1599 and 1601
+   * - ``target_spur_alias``
+     - (16, 12)
+     - second fixed pattern
+     - 399, 400, 401, 799, 800, 801, 1199, 1200, 1201, 1599, 1600 and 1601,
+       every k·fs/(2M) and k·fs/M in the band and 1 MHz on either side
+   * - ``target_spur_skew_pattern``
+     - (16, 12)
+     - first fixed pattern (+4, 0, −4 and 0 ps repeated), gains and offsets
+       on seed 712
+     - 1800, then 100
+   * - ``target_spur_8way``, ``target_spur_4way``
+     - (8, 12), (4, 12)
+     - seed 713
+     - 100, 950 and 1800
+
 Target 2, convergence (``target_convergence``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1533,6 +1608,21 @@ back to back from the first valid frame. The convergence time is the end of
 the first record after which every record of the run meets target 1's spur
 limit. The target is met when it is at most 16 × 2^16 = 1,048,576 cycles,
 and the run continues to 20 × 2^16 cycles to show that it holds.
+
+The same target is measured under the traffic of target 1's convergence,
+the multitone of eight tones at −13 dBFS RMS, on five plant seeds
+(``target_convergence_multitone_1`` to ``_5``) and on the two fixed patterns
+(``target_convergence_skew_pattern`` and ``target_convergence_corners``).
+A record of the multitone cannot show the spurs of a −1 dBFS tone, so at
+every decision point of the 20 windows, and at the end of the run, the model
+applies the active generation and tables, which the run matches bit for bit,
+to the tones of target 1's sweep through its datapath and the same plant,
+and takes one record of each. The convergence time is the cycle of the first
+decision point from which every later sweep meets the spur limit, counted
+from the first valid frame. A sweep reads the generation that is active in
+the cycle of its decision point, before that decision's own commit, so the
+time is late by up to one period. The target is met when it is at most
+1,048,576 cycles.
 
 Target 3, latency (``target_latency``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1564,6 +1654,19 @@ code k is the difference of the residual INL of codes k and k − 1. The
 measured codes are those that the table program excited (above ``EXC_MIN``
 and ``ENS_MIN``). The target is met when the RMS residual DNL is below
 0.1 LSB for every sub-ADC.
+
+The −13 dBFS multitone excites only the middle half of the codes. Two more
+runs use the first nine odd harmonics of a triangle wave in phase, at a peak
+of 0.97 of full scale, whose code density is nearly flat, with
+``DISTINCT_MIN`` at its reset value. ``target_dnl_wide`` keeps the plant of
+``target_dnl``, whose level pattern of 0.35 LSB makes every fourth code about
+0.3 LSB wide. Such a code gets fewer than 64 of the 2^18 samples of a
+channel wherever its width falls below about 0.24 LSB, which leaves only
+89% of the codes of channel 2 with 64 counts. ``target_dnl_triangle`` uses a
+level pattern of 0.32 LSB, which still gives more than 0.3 LSB RMS of DNL
+before correction, and its measurement also checks that at least 90% of
+each channel's codes have 64 counts or more in the first 2^18 samples of the
+traffic, and that none of these samples is at a rail code or over range.
 
 Gate level and reset from X
 ---------------------------

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Measures a testbench capture against the spur target, or against the DNL target for a
-scenario with a [dnl] section."""
+scenario with a [dnl] section. A scenario with a [convergence] section is judged by the
+convergence time of its sweeps."""
 import argparse
 import os
 import pathlib
@@ -13,6 +14,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 LIMIT_DBFS = -70.0
 DNL_LIMIT_LSB = 0.1
 RECORD = re.compile(r"^(?P<name>.+): tone .* worst interleaving spur (?P<level>-?(?:[\d.]+|inf)) dBFS")
+SWEEP_CYCLE = re.compile(r"^sweep .* \(cycle (?P<cycle>\d+)\): tone (?P<tone>[\d.]+) MHz")
 
 
 def main():
@@ -26,8 +28,9 @@ def main():
     args = parser.parse_args()
 
     with open(args.case, "rb") as source:
-        if "dnl" in tomllib.load(source):
-            return measure_dnl(args)
+        spec = tomllib.load(source)
+    if "dnl" in spec:
+        return measure_dnl(args)
 
     env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
     command = [sys.executable, "-m", "sco_model.spur", "--build", args.build, "--case", args.case,
@@ -38,6 +41,9 @@ def main():
         print(result.stderr, end="")
         print("0 passed, 1 failed")
         return 1
+
+    if "convergence" in spec:
+        return judge_convergence(args, spec["convergence"], result.stdout)
 
     passed = failed = 0
     records = 0
@@ -58,6 +64,79 @@ def main():
     if passed + failed == 0:
         print("FAIL no measure window in the scenario")
         failed = 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def first_valid_cycle(stim_path):
+    """Cycle of the first valid frame of stim.txt, counted from its first frame line."""
+    cycle = 0
+    with open(stim_path) as source:
+        for line in source:
+            if line.startswith("reset"):
+                return None
+            if line.startswith("frame "):
+                if line.split()[1] == "1":
+                    return cycle
+                cycle += 1
+    return None
+
+
+# Convergence time: the first sweep point from which every sweep of the run meets the limit,
+# counted from the first valid frame. Sweeps before it are printed and not judged.
+def judge_convergence(args, settings, output):
+    limit_cycles = int(settings["limit_cycles"])
+    first = first_valid_cycle(pathlib.Path(args.capture).parent / "stim.txt")
+    if first is None:
+        print("FAIL no valid frame before a reset in stim.txt")
+        print("0 passed, 1 failed")
+        return 1
+
+    points = {}
+    for line in output.splitlines():
+        match = RECORD.match(line)
+        sweep = SWEEP_CYCLE.match(line)
+        if match and sweep:
+            points.setdefault(int(sweep.group("cycle")), []).append(
+                (float(sweep.group("tone")), float(match.group("level"))))
+    if not points:
+        print("FAIL no sweep point in the run")
+        print("0 passed, 1 failed")
+        return 1
+
+    cycles = sorted(points)
+
+    # each tone on its own, for the log
+    for tone in sorted({tone for cycle in cycles for tone, _ in points[cycle]}):
+        series = [(cycle, level) for cycle in cycles for each, level in points[cycle] if each == tone]
+        misses = [cycle for cycle, level in series if level >= args.limit]
+        if misses and misses[-1] == series[-1][0]:
+            print(f"tone {tone:.3f} MHz: misses the limit at the last sweep point")
+        else:
+            since = next(cycle for cycle, _ in series if not misses or cycle > misses[-1])
+            print(f"tone {tone:.3f} MHz: meets the limit from cycle {since - first} on")
+
+    failing = [cycle for cycle in cycles if any(level >= args.limit for _, level in points[cycle])]
+    later = [cycle for cycle in cycles if not failing or cycle > failing[-1]]
+    passed = failed = 0
+    if not later:
+        print(f"FAIL not converged: the last sweep point (cycle {cycles[-1]}) misses the limit")
+        return report(0, 1)
+    converged = later[0] - first
+    for cycle in later:
+        levels = [level for _, level in points[cycle]]
+        passed += len(levels)
+    worst = max(level for cycle in later for _, level in points[cycle])
+    ok = converged <= limit_cycles
+    passed += ok
+    failed += not ok
+    print(f"{'PASS' if ok else 'FAIL'} converged at cycle {converged} from the first valid frame "
+          f"({len(later)} of {len(cycles)} sweep points meet {args.limit:.1f} dBFS from then on, "
+          f"worst {worst:.2f} dBFS), limit {limit_cycles} cycles")
+    return report(passed, failed)
+
+
+def report(passed, failed):
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -121,9 +200,18 @@ def measure_dnl(args):
     exc_min = int(settings.get("exc_min", cfg.get("exc_min", 64)))
     samples = 1 << int(settings.get("samples_log2", 18))
     frames = samples // build.lanes_per_channel
-    codes, _ = source.frames(0, frames)
+    codes, overrange = source.frames(0, frames)
 
     passed = failed = 0
+    coverage_min = settings.get("coverage_min")
+    if coverage_min is not None:
+        rails = int(np.count_nonzero((codes == 0) | (codes == build.codes - 1)))
+        clipped = int(np.count_nonzero(overrange))
+        ok = rails == 0 and clipped == 0
+        passed += ok
+        failed += not ok
+        print(f"{'PASS' if ok else 'FAIL'} traffic: {rails} samples at a rail code and {clipped} "
+              f"over range in the first {samples} samples of a channel")
     centers = np.arange(build.codes) - build.mid_code
     for chan in range(channels):
         lanes = np.arange(chan, build.lanes, channels)
@@ -138,6 +226,14 @@ def measure_dnl(args):
         measured = (counts >= exc_min) & ~np.isnan(truth)
         measured[[0, -1]] = False
         code = np.flatnonzero(measured)
+        if coverage_min is not None:
+            share = len(code) / build.codes
+            ok = share >= coverage_min
+            passed += ok
+            failed += not ok
+            print(f"{'PASS' if ok else 'FAIL'} channel {chan}: {len(code)} of {build.codes} codes "
+                  f"({100 * share:.1f}%) with at least {exc_min} counts, at least "
+                  f"{100 * coverage_min:.0f}% wanted")
         after = residual_dnl(code, corrected[code, lanes[0]], truth[code])
         before = residual_dnl(code, centers[code].astype(float), truth[code])
         ok = after < DNL_LIMIT_LSB
