@@ -1537,6 +1537,12 @@ frequency, relative to a full-scale sine of amplitude 32768, in dBFS. A spur
 within eight bins of the tone cannot be told from it and is not counted.
 Harmonics of the tone are not interleaving spurs.
 
+Note that for a tone at exactly k·fs/M (800 and 1600 MHz in the default
+build) the image at k·fs/M − f falls at 0 Hz, together with the converter's
+common offset, which the block never changes. The measurement counts that bin
+as a spur, so the mean of the plant's offsets alone sets its level there
+(−60.4 dBFS for a mean of 1.39 LSB).
+
 Target 1, spurs (``target_spur``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
