@@ -42,13 +42,15 @@ with its fix and the test or run that covers it.
        it holds for that window. The target runs include every k·fs/(2M) and
        the frequencies 1 MHz on either side, after convergence on a
        multitone.
-     - target_spur_a (long run), tones from 100 to 900 MHz with 399, 400,
-       401, 799, 800 and 801 MHz after convergence on a multitone, and
-       case3_alias (long run), a tone at 800.012256 MHz, both checking that
-       no spur exceeds −70 dBFS; stats_variation and
-       stats_variation_excluded. Planned and not run: target_spur_b, tones
-       from 1000 to 1800 MHz with 1199, 1200, 1201, 1599, 1600 and
-       1601 MHz, because it runs for several hours on the RTL
+     - target_spur_a and target_spur_alias (long runs), tones from 100 to
+       900 MHz with 399, 401, 799 and 801 MHz, and every k·fs/(2M) and
+       k·fs/M in the band with 1 MHz on either side, after convergence on a
+       multitone, no spur above −77.8 dBFS; stats_variation and
+       stats_variation_excluded. target_spur_b (1000 to 1800 MHz) meets the
+       limit on every tone but exactly 1600 MHz, where the 0 Hz bin holds
+       the converter's common offset, and case3_alias (a tone at
+       800.012256 MHz) misses it from its ninth period on. Both are listed
+       known issues
    * - DR-3
      - A table swap of channel 3 waits for its check while windows are
        invalid. Meanwhile the table program of channel 4, or an APB preload
@@ -111,7 +113,8 @@ with its fix and the test or run that covers it.
      - The histogram unit has one RAM per lane of the selected channel (P in
        all) plus the ensemble RAM, and the run length is counted in samples
        per channel.
-     - target_dnl on the (4,10) build (a long run)
+     - target_dnl on the (4,10) build (a long run), and target_dnl_wide and
+       target_dnl_triangle with traffic over nearly every code
    * - DR-8
      - Software disables adaptation while the table program has written half
        of the spare, preloads part of it and enables adaptation again. The
@@ -153,7 +156,9 @@ with its fix and the test or run that covers it.
        in cycles from the first valid frame.
      - target_convergence_short (W = 12), and target_convergence_237,
        target_convergence_1013 and target_convergence_1787 (long runs at
-       W = 16)
+       W = 16, converged by 204,800 cycles), and target_convergence_corners
+       and target_convergence_skew_pattern under the multitone (converged by
+       417,966 cycles)
    * - DR-12
      - When a token passes, output samples on both sides of the frame
        boundary read differentiator neighbors corrected by the other
@@ -215,7 +220,9 @@ with its fix and the test or run that covers it.
        half-window estimate (``HALF_K``). A −1 dBFS tone swept within ±3 MHz
        of 400, 800, 1200 and 1600 MHz passes only updates that leave spurs
        below −78 dBFS.
-     - case3_alias (a long run)
+     - Not covered. case3_alias (a long run) stays below −80 dBFS for eight
+       periods and then misses the limit (−65.7 to −67.0 dBFS), a listed
+       known issue, while case3_alias_w12 passes at W = 12
    * - DR-17
      - Gaussian traffic of 512 LSB RMS from 108 MHz to 1794 MHz at W = 16
        leaves 1.6 LSB RMS of random error in the tapered slot means. With a
@@ -226,7 +233,11 @@ with its fix and the test or run that covers it.
        ``MU_SHIFT_MAX``), where n counts its confirmed solver commits and
        restarts from zero when adaptation starts. At a step of 1/16 the
        error settles at 0.29 LSB RMS and the spurs near −76 dBFS.
-     - case4_gaussian (a long run)
+     - Not covered. case4_gaussian (a long run) checks this traffic bit for
+       bit against the model. Its spur check
+       (case4_gaussian_spurs) is a listed known issue, because the band noise
+       of the scenario repeats every 2^17 samples and the model's run shows
+       −45.4 dBFS after the last Gaussian window
    * - DR-18
      - Channel 5 is stuck and excluded between channel 4 at +4 ps and
        channel 6 at −4 ps. Forcing the remaining gaps to zero mean spreads
