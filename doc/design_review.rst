@@ -23,10 +23,9 @@ with its fix and the test or run that covers it.
        (P, W), before it is accumulated. The shift is chosen so that no
        in-band signal up to full scale saturates any of the seven sums in any
        build or at any W.
-     - stats_dr1_w16, this case on the (4, 10) build. Planned and not run:
-       stats_dr1, the default build at W = 18 and a full-scale tone at
-       W = 18 on every build with no saturated sum, because each build runs
-       for hours on the RTL at W = 18
+     - stats_dr1_w16, this case on the (4, 10) build, and stats_dr1 (a long
+       run), a −1 dBFS and a full-scale tone at 100 MHz at W = 18 on every
+       build, every snapshot sum bit-exact with the model
    * - DR-2
      - After convergence, a tone at 801 MHz appears at 1 MHz in every
        sub-ADC. A window spans only 163.84 cycles of that beat, so the slot
@@ -249,8 +248,8 @@ with its fix and the test or run that covers it.
        from its left to its right neighbor, measured from the lag-2 energy,
        normalized by the other lag-2 energies and counted as two intervals
        in the zero-mean step. The same case then converges to 0.02 ps RMS.
-     - case6_stuck (a long run, model check; the RTL run was not made);
-       test_double_link_through_datapath_correction in the model's tests
+     - case6_stuck (a long run); test_double_link_through_datapath_correction
+       in the model's tests
    * - DR-19
      - Channel 9 goes dead under the multitone of the targets (eight tones
        from 137 MHz to 1663 MHz) at the reset ``OOB_RATIO``. The pairs and
