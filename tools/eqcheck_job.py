@@ -15,6 +15,7 @@ def main():
     parser.add_argument("--budget", type=int, default=3600)
     parser.add_argument("--threads", type=int, default=1)
     parser.add_argument("--netlist", default="in/routed.v")
+    parser.add_argument("--top", default="sco_top")
     args = parser.parse_args()
 
     if not args.findings.is_file():
@@ -30,8 +31,8 @@ def main():
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
         f"  - ['{args.netlist}', 'in/ref.v.boxes']",
-        "verilog_design1_top: 'sco_top'",
-        "verilog_design2_top: 'sco_top'",
+        f"verilog_design1_top: '{args.top}'",
+        f"verilog_design2_top: '{args.top}'",
         f"liberty_files: [{libraries}]",
         "mode: replace",
         f"golden_x: {'dont_care' if kinds & DONT_CARE_KINDS else 'free'}",

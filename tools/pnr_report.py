@@ -50,6 +50,28 @@ def route_violations(log):
     return int(counts[-1])
 
 
+STEPS = ("2_1_floorplan", "2_2_floorplan_macro", "3_3_place_gp", "3_4_place_resized", "4_1_cts",
+         "5_1_grt", "5_2_route", "6_report")
+
+
+def step_resources(logs):
+    """Wall time in seconds and peak memory in MB of every step of the flow, from its log."""
+    steps = {}
+    for log in sorted(logs.glob("*.log")):
+        if log.name.endswith(".tmp.log"):
+            continue
+        match = re.search(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
+                          r"Peak memory: (\d+)KB\.\s*$", text(log), re.M)
+        if not match:
+            raise Unread(f"{log}: no elapsed time and peak memory")
+        hours, minutes, seconds, peak = match.groups()
+        steps[log.stem] = (int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), int(peak) / 1024)
+    for step in STEPS:
+        if step not in steps:
+            raise Unread(f"{logs}: no log of the step {step}")
+    return steps
+
+
 def netlist_ports(netlist):
     body = text(netlist)
     ports = {}
@@ -178,6 +200,12 @@ def main():
               f"{int(figures[('unrouted_nets',)])} unrouted")
         if figures[("unrouted_nets",)]:
             failures.append("unrouted nets")
+
+        steps = step_resources(logs)
+        for step, (wall, peak) in steps.items():
+            print(f"step {step}: {wall:.0f} s, peak {peak:.0f} MB")
+        print(f"steps: {sum(wall for wall, _ in steps.values()):.0f} s in all, peak "
+              f"{max(peak for _, peak in steps.values()):.0f} MB")
 
         violations = route_violations(logs / "5_2_route.log")
         print(f"router DRC violations: {violations}")

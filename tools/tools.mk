@@ -17,7 +17,7 @@ SYNTH_LIBS = \
 SYNTH_TOP ?= sco_top
 SYNTH_DONT_USE = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 
-.PHONY: pnr-synth pnr-layout pnr-report pnr-equivalence pnr-gates pnr-xstart
+.PHONY: pnr-synth pnr-layout pnr-report pnr-equivalence pnr-units pnr-gates pnr-xstart
 
 synth: | build
 	mkdir -p build/synth
@@ -33,6 +33,8 @@ PNR_CODE_WIDTH ?= 10
 PNR_TAG = l$(PNR_LANES)c$(PNR_CHANNELS)w$(PNR_CODE_WIDTH)
 PNR_DIR = build/pnr/$(PNR_TAG)
 PNR_DEFINES = +define+SCO_NUM_LANES=$(PNR_LANES)+SCO_NUM_CHANNELS=$(PNR_CHANNELS)+SCO_CODE_WIDTH=$(PNR_CODE_WIDTH)
+PNR_DEFINE_LIST = SCO_NUM_LANES=$(PNR_LANES) SCO_NUM_CHANNELS=$(PNR_CHANNELS) SCO_CODE_WIDTH=$(PNR_CODE_WIDTH)
+PNR_TIME = /usr/bin/time -f "%e s wall, %M KB peak"
 PNR_THREADS ?= 3
 PNR_HALO = $(shell sed -n "s/^export MACRO_PLACE_HALO *= *//p" syn/pnr/config.mk)
 PNR_FLOW = $(CURDIR)/$(PNR_DIR)/flow
@@ -43,12 +45,12 @@ PNR_FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 pnr-synth: | build
-	mkdir -p $(PNR_DIR)/synth
-	gatesyn --top sco_top $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc \
-	  --threads $(PNR_THREADS) --same-polarity $(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
-	  --stages $(PNR_DIR)/synth/stages --stat $(PNR_DIR)/synth/cells.txt \
-	  -o $(PNR_DIR)/synth/sco_top.v +incdir+rtl $(PNR_DEFINES) $(SYN_FILES) \
-	  > $(PNR_DIR)/synth/synth.log 2>&1; status=$$?; grep -E "ERROR|FLOW-04[0-9]" $(PNR_DIR)/synth/synth.log; exit $$status
+	rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
+	SCO_LIBS="$(SYNTH_LIBS)" SCO_DEFINES="$(PNR_DEFINE_LIST)" SCO_FILES="$(SYN_FILES)" SCO_SDC=syn/constraints.sdc \
+	  SCO_DONT_USE="$(subst ',,$(SYNTH_DONT_USE))" SCO_THREADS=$(PNR_THREADS) \
+	  $(PNR_TIME) -o $(PNR_DIR)/synth/resources.txt gatesyn tools/pnr_synth.tcl sco_top $(PNR_DIR)/synth/sco_top.v \
+	  $(PNR_DIR)/synth/stages $(PNR_DIR)/synth/cells.txt > $(PNR_DIR)/synth/synth.log 2>&1; status=$$?; \
+	  grep -E "ERROR|FLOW-04[0-9]|PROOF-001" $(PNR_DIR)/synth/synth.log; cat $(PNR_DIR)/synth/resources.txt; exit $$status
 
 pnr-layout:
 	rm -rf $(PNR_FLOW) && mkdir -p $(PNR_RESULTS)
@@ -64,21 +66,51 @@ pnr-report:
 	  --lef $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef | tee $(PNR_DIR)/signoff.txt; \
 	  exit $${PIPESTATUS[0]}
 
-# equivalence of the routed netlist to the RTL, macros compared at their pins
-PNR_EQ ?= $(PNR_DIR)/eq
-PNR_EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
-PNR_EQ_BUDGET ?= 3600
+# equivalence of the synthesized and the routed netlist to the RTL, macros compared at their pins;
+# only exit 0 passes, and both run even after a failure
+PNR_EQ = $(PNR_DIR)/eq
+PNR_EQ_BUDGET ?= 7200
 
 pnr-equivalence:
 	rm -rf $(PNR_EQ) && mkdir -p $(PNR_EQ)/in
 	gatesyn ref --top sco_top $(addprefix --lib ,$(SYNTH_LIBS)) --findings $(PNR_EQ)/in/findings.txt \
 	  -o $(PNR_EQ)/in/ref.v +incdir+rtl $(PNR_DEFINES) $(SYN_FILES) > $(PNR_EQ)/ref.log 2>&1
-	cp $(PNR_EQ_NETLIST) $(PNR_EQ)/in/routed.v
+	cp $(PNR_DIR)/synth/sco_top.v $(PNR_EQ)/in/synthesized.v
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/routed.v
 	cp -r $(PNR_DIR)/synth/stages $(PNR_EQ)/in/stages
-	python3 tools/eqcheck_job.py --findings $(PNR_EQ)/in/findings.txt --budget $(PNR_EQ_BUDGET) --threads $(PNR_THREADS) \
-	  $(addprefix --lib ,$(SYNTH_LIBS)) > $(PNR_EQ)/routed.yaml
-	cd $(PNR_EQ) && eqcheck --config routed.yaml > routed.log 2>&1; status=$$?; \
-	  tail -5 routed.log; echo "equivalence of the routed netlist: exit $$status"; exit $$status
+	@failed=0; for netlist in synthesized routed; do \
+	  python3 tools/eqcheck_job.py --findings $(PNR_EQ)/in/findings.txt --budget $(PNR_EQ_BUDGET) \
+	    --threads $(PNR_THREADS) --netlist in/$$netlist.v $(addprefix --lib ,$(SYNTH_LIBS)) > $(PNR_EQ)/$$netlist.yaml \
+	    || { echo "FAIL equivalence $$netlist: no job"; failed=1; continue; }; \
+	  ( cd $(PNR_EQ) && $(PNR_TIME) -o $$netlist.time eqcheck --config $$netlist.yaml > $$netlist.log 2>&1 ); \
+	  status=$$?; \
+	  if [ $$status -eq 0 ]; then echo "PASS equivalence $$netlist ($$(cat $(PNR_EQ)/$$netlist.time))"; \
+	  else echo "FAIL equivalence $$netlist: exit $$status ($$(tail -1 $(PNR_EQ)/$$netlist.time))"; \
+	    grep -m2 "Verdict" $(PNR_EQ)/$$netlist.log; failed=1; fi; \
+	done; exit $$failed
+
+# each unit of the laid-out build synthesized and checked on its own, to find the one that holds
+# up the check of the whole; outside make pnr
+PNR_UNITS ?= sco_datapath sco_period sco_stats sco_hist sco_solver sco_coef sco_tloop sco_health sco_regs
+PNR_UNIT_BUDGET ?= 1800
+
+pnr-units: | build
+	@failed=0; for unit in $(PNR_UNITS); do \
+	  dir=$(PNR_DIR)/units/$$unit; rm -rf $$dir && mkdir -p $$dir/eq/in; \
+	  SCO_LIBS="$(SYNTH_LIBS)" SCO_DEFINES="$(PNR_DEFINE_LIST)" SCO_FILES="$(SYN_FILES)" SCO_SDC=syn/constraints.sdc \
+	    SCO_DONT_USE="$(subst ',,$(SYNTH_DONT_USE))" SCO_THREADS=$(PNR_THREADS) \
+	    gatesyn tools/pnr_synth.tcl $$unit $$dir/eq/in/synthesized.v $$dir/eq/in/stages $$dir/cells.txt \
+	    > $$dir/synth.log 2>&1 \
+	  && gatesyn ref --top $$unit $(addprefix --lib ,$(SYNTH_LIBS)) --findings $$dir/eq/in/findings.txt \
+	    -o $$dir/eq/in/ref.v +incdir+rtl $(PNR_DEFINES) $(SYN_FILES) > $$dir/ref.log 2>&1 \
+	  && python3 tools/eqcheck_job.py --findings $$dir/eq/in/findings.txt --budget $(PNR_UNIT_BUDGET) --top $$unit \
+	    --threads $(PNR_THREADS) --netlist in/synthesized.v $(addprefix --lib ,$(SYNTH_LIBS)) > $$dir/eq/job.yaml \
+	  || { echo "FAIL unit $$unit: not synthesized"; failed=1; continue; }; \
+	  ( cd $$dir/eq && $(PNR_TIME) -o ../eq.time eqcheck --config job.yaml > ../eq.log 2>&1 ); status=$$?; \
+	  cells=$$(sed -n 's/^ *\([0-9]*\) .* cells$$/\1/p' $$dir/cells.txt); \
+	  if [ $$status -eq 0 ]; then echo "PASS unit $$unit, $$cells cells ($$(cat $$dir/eq.time))"; \
+	  else echo "FAIL unit $$unit, $$cells cells: exit $$status ($$(tail -1 $$dir/eq.time))"; failed=1; fi; \
+	done; exit $$failed
 
 # the synthesized netlist of the laid-out build in one top-level test, from X
 PNR_GATES = $(PNR_DIR)/gates

@@ -1,0 +1,27 @@
+# gatesyn tools/pnr_synth.tcl TOP NETLIST STAGES STAT, with the SCO_ variables that tools.mk sets
+
+lassign $argv top netlist stages stat
+
+foreach lib $::env(SCO_LIBS) {
+  read_liberty $lib
+}
+
+# Registers that equal others, such as the sign copies of a product or sum whose range is narrower
+# than its word, are kept. Merging them rests on a range that synthesis only simulates, and the
+# equivalence checker then has to prove that range over the whole datapath, which it does not
+# finish.
+set_keep_registers
+set_design_rules -same_polarity
+set_dont_use $::env(SCO_DONT_USE)
+set_thread_count $::env(SCO_THREADS)
+
+foreach define $::env(SCO_DEFINES) {
+  read_rtl -define $define
+}
+read_rtl -top $top -include rtl {*}$::env(SCO_FILES)
+link_design $top
+read_sdc $::env(SCO_SDC)
+
+synthesize -stages $stages
+write_netlist $netlist
+report_cell_usage > $stat
