@@ -67,22 +67,26 @@ pnr-report:
 	  exit $${PIPESTATUS[0]}
 
 # equivalence of the synthesized and the routed netlist to the RTL, macros compared at their pins;
-# only exit 0 passes, and both run even after a failure
+# only exit 0 passes, and each job runs even after a failed one
 PNR_EQ = $(PNR_DIR)/eq
 PNR_EQ_BUDGET ?= 7200
+PNR_EQ_NETLISTS ?= synthesized routed
+PNR_EQ_SOURCE_synthesized = $(PNR_DIR)/synth/sco_top.v
+PNR_EQ_SOURCE_routed = $(PNR_RESULTS)/6_final.v
 
 pnr-equivalence:
-	rm -rf $(PNR_EQ) && mkdir -p $(PNR_EQ)/in
-	gatesyn ref --top sco_top $(addprefix --lib ,$(SYNTH_LIBS)) --findings $(PNR_EQ)/in/findings.txt \
-	  -o $(PNR_EQ)/in/ref.v +incdir+rtl $(PNR_DEFINES) $(SYN_FILES) > $(PNR_EQ)/ref.log 2>&1
-	cp $(PNR_DIR)/synth/sco_top.v $(PNR_EQ)/in/synthesized.v
-	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/routed.v
-	cp -r $(PNR_DIR)/synth/stages $(PNR_EQ)/in/stages
-	@failed=0; for netlist in synthesized routed; do \
-	  python3 tools/eqcheck_job.py --findings $(PNR_EQ)/in/findings.txt --budget $(PNR_EQ_BUDGET) \
-	    --threads $(PNR_THREADS) --netlist in/$$netlist.v $(addprefix --lib ,$(SYNTH_LIBS)) > $(PNR_EQ)/$$netlist.yaml \
+	rm -rf $(PNR_EQ)/ref && mkdir -p $(PNR_EQ)/ref
+	gatesyn ref --top sco_top $(addprefix --lib ,$(SYNTH_LIBS)) --findings $(PNR_EQ)/ref/findings.txt \
+	  -o $(PNR_EQ)/ref/ref.v +incdir+rtl $(PNR_DEFINES) $(SYN_FILES) > $(PNR_EQ)/ref.log 2>&1
+	@failed=0; for netlist in $(PNR_EQ_NETLISTS); do \
+	  dir=$(PNR_EQ)/$$netlist; rm -rf $$dir && mkdir -p $$dir/in; \
+	  case $$netlist in synthesized) source=$(PNR_EQ_SOURCE_synthesized);; *) source=$(PNR_EQ_SOURCE_routed);; esac; \
+	  cp $(PNR_EQ)/ref/ref.v $(PNR_EQ)/ref/ref.v.boxes $(PNR_EQ)/ref/findings.txt $$dir/in/ \
+	    && cp -r $(PNR_DIR)/synth/stages $$dir/in/stages && cp $$source $$dir/in/$$netlist.v \
+	    && python3 tools/eqcheck_job.py --findings $$dir/in/findings.txt --budget $(PNR_EQ_BUDGET) \
+	      --threads $(PNR_THREADS) --netlist in/$$netlist.v $(addprefix --lib ,$(SYNTH_LIBS)) > $$dir/job.yaml \
 	    || { echo "FAIL equivalence $$netlist: no job"; failed=1; continue; }; \
-	  ( cd $(PNR_EQ) && $(PNR_TIME) -o $$netlist.time eqcheck --config $$netlist.yaml > $$netlist.log 2>&1 ); \
+	  ( cd $$dir && $(PNR_TIME) -o ../$$netlist.time eqcheck --config job.yaml > ../$$netlist.log 2>&1 ); \
 	  status=$$?; \
 	  if [ $$status -eq 0 ]; then echo "PASS equivalence $$netlist ($$(cat $(PNR_EQ)/$$netlist.time))"; \
 	  else echo "FAIL equivalence $$netlist: exit $$status ($$(tail -1 $(PNR_EQ)/$$netlist.time))"; \
