@@ -1584,3 +1584,63 @@ reset ends, ``m_axis_tvalid_o``, ``m_axis_tuser_o``, ``pready_o``,
 start, on the RTL of the shipped build and on the routed netlist of the
 laid-out one. A copy of the RTL with the resets of ``irq_raw_q`` and
 ``irq_enable_q`` removed fails it.
+
+Layout and equivalence
+----------------------
+
+``make pnr`` lays out the 8-lane, 4-channel, 10-bit build of ``sco_top``
+whole, from ``syn/pnr/config.mk`` and ``syn/constraints.sdc``. It is the
+smallest build that the RTL takes, and it still synthesizes to about 240,000
+cells, so the shipped build is only synthesized and timed (``make synth``).
+
+The 10 table macros and 28 register-file macros are placed before the
+standard cells by ``syn/pnr/macros.tcl``. It fills columns at the left and
+right core edges in turn, tallest macros first and centered in height, with
+a full halo (``MACRO_PLACE_HALO``) between neighbors. Left columns are
+mirrored so that every pin edge faces the core, and origins are snapped to
+the M3, M4 and M5 pitches so that each pin lies on a track. Rows stop one
+halo short of every macro (``MACRO_ROWS_HALO_X`` and ``_Y``), which leaves a
+channel of wires alone at every pin edge. The script stops the run when the
+columns would take more than half of the core width or a column does not fit
+its height.
+
+The register-file pins are 24 nm squares on M4 at a 144 nm pitch, 100 nm
+short of the macro's own M4 blockage. A V4 via dropped straight onto one needs
+an M4 patch for the minimum area, which runs into that blockage. Detailed
+routing therefore sees V4 blocked in a strip along every register-file pin
+edge (``syn/pnr/pin_access.tcl``), so that each pin is left on M4 and its via
+lands outside the macro.
+
+The layout passes when all of the following hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Source
+   * - every signal net of two or more pins routed
+     - the routed database
+   * - no violation left by the detailed router
+     - the router's last count
+   * - no negative setup or hold slack at the slow (WC) and fast (BC) corner,
+       on extracted parasitics
+     - the sign-off timing
+   * - a minimum and a maximum delay on every port bit but the clock
+     - the final constraints
+   * - every macro of the netlist placed, no two closer than the halo
+     - the final placement
+   * - the synthesized and the routed netlist proved equal to the RTL
+     - the equivalence checker (exit status 0 only)
+   * - the synthesized netlist passes ``top_identity``, and the routed one
+       leaves reset with every control output known
+     - the simulator
+
+A report, section, step log or line that cannot be read fails the check. The
+wall time and peak memory of each step are printed with the figures.
+
+Synthesis for the layout keeps every register bit that equals another, such
+as the sign copies of a product or sum whose range is narrower than its word.
+Merging them rests on a range that synthesis only simulates, and the
+equivalence checker then has to prove that range through the arithmetic
+before it. ``make pnr-units`` synthesizes and proves each unit on its own, to
+find the unit that holds up the proof of the whole.

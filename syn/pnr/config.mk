@@ -15,10 +15,14 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
-# Halos of 2 um left the router short of room at the RAM pins. Note that the macro placer also
-# narrows the halo between neighbouring macros (gaps of about 1 um were seen at 10 um), and the
-# router's remaining M4 spacing faults lie at those edges.
-export MACRO_PLACE_HALO = 10 10
+# Macros are placed by syn/pnr/macros.tcl in columns at the core edges, a full halo apart. The
+# macro placer narrowed the halo between neighbours to about 1 um, and the router then left M4
+# spacing faults at those edges. Rows stop one halo short of every macro, so the pin side of
+# each column keeps a channel that holds wires alone.
+export MACRO_PLACE_HALO    = 10 10
+export MACRO_PLACEMENT_TCL = $(SCO_ROOT)/syn/pnr/macros.tcl
+export MACRO_ROWS_HALO_X   = 10
+export MACRO_ROWS_HALO_Y   = 10
 
 # slow and fast corners
 export CORNER       = WC
@@ -32,8 +36,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
+# Hold after global route met by under 1 ps at BC, so repair leaves a margin for the
+# extracted parasitics of the routed wires.
+export HOLD_SLACK_MARGIN = 20
+
 export NUM_CORES ?= 3
 
 # hooks
 export POST_FLOORPLAN_TCL    = $(SCO_ROOT)/syn/pnr/time_resets.tcl
+export PRE_DETAIL_ROUTE_TCL  = $(SCO_ROOT)/syn/pnr/pin_access.tcl
 export POST_FINAL_REPORT_TCL = $(SCO_ROOT)/syn/pnr/signoff.tcl
