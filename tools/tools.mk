@@ -1,5 +1,7 @@
-# simulator: the run template filled in by dv/run_tests.py
-SIM_RUN = poppy sim --timescale 1ps/1ps {files} {defines} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut}
+# simulator: the run template filled in by dv/run_tests.py. Each run keeps to one simulation
+# thread and one build thread, because dv/run_tests.py already runs one job per processor and the
+# extra threads cost about a fifth more processor time on two cores.
+SIM_RUN = poppy sim --timescale 1ps/1ps --threads 1 --build-threads 1 {files} {defines} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut}
 
 # elaboration check, every build
 ELAB_CMD = gatesyn lint --top sco_top --rules chip --no-latches
