@@ -6,7 +6,10 @@ outputs of every cycle) for one build, seed and scenario. Expected values
 come from the reference model (sco_model.hist).
 """
 import argparse
+import hashlib
+import os
 import pathlib
+import shutil
 import sys
 
 import numpy as np
@@ -430,6 +433,18 @@ def scenario_reset(bench):
     bench.readback(every=7)
 
 
+# the arguments, this generator and the model decide the files
+def source_key(args):
+    digest = hashlib.sha256(f"{args.build}\0{args.seed}\0{args.scenario}\0".encode())
+    for path in [pathlib.Path(__file__)] + sorted((ROOT / "dv" / "model" / "sco_model").rglob("*.py")):
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def current(out, key):
+    return (out / "key.txt").is_file() and (out / "key.txt").read_text().strip() == key
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="16,12")
@@ -437,13 +452,35 @@ def main():
     parser.add_argument("--scenario", default="clear", choices=SCENARIOS)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
+    out = pathlib.Path(args.out)
+    key = source_key(args)
+    if current(out, key):
+        print(f"{args.scenario} [{args.build}]: files of the same sources already in {out}")
+        return 0
+
     build = Build.parse(args.build)
     rng = np.random.default_rng([args.seed, SCENARIOS.index(args.scenario)])
     bench = Bench(build, rng)
     bench.idle(4)
     globals()[f"scenario_{args.scenario}"](bench)
     bench.idle(8)
-    bench.write(pathlib.Path(args.out))
+
+    # Both simulators read the same folder, so the files are written to a folder of their own
+    # and renamed into place with their key. A run that finds the key reads them as they are.
+    staging = out.with_name(f".{out.name}.{os.getpid()}")
+    shutil.rmtree(staging, ignore_errors=True)
+    bench.write(staging)
+    (staging / "key.txt").write_text(key + "\n")
+    if not current(out, key):
+        shutil.rmtree(out, ignore_errors=True)
+        try:
+            staging.rename(out)
+        except OSError:
+            pass
+    shutil.rmtree(staging, ignore_errors=True)
+    if not current(out, key):
+        print(f"cannot write {out}")
+        return 1
     runs = [(run.start.chan, run.end_cycle, record.abandoned, record.cause)
             for run, _, record in bench.unit.runs]
     print(f"{args.scenario} [{build}]: {bench.unit.cycle} cycles, {len(runs)} runs, "

@@ -405,13 +405,7 @@ module tb_hist;
       seed = 1;
     end
     if (!$value$plusargs("vectors=%s", base)) begin
-      // one folder per simulator, since both may run the same seed at once
-`ifdef VERILATOR
-      base =
-          $sformatf("build/tb_hist/vectors_%0d_%0d_%0d_verilator", NUM_CHANNELS, CODE_WIDTH, seed);
-`else
-      base = $sformatf("build/tb_hist/vectors_%0d_%0d_%0d_sim", NUM_CHANNELS, CODE_WIDTH, seed);
-`endif
+      base = $sformatf("build/tb_hist/vectors_%0d_%0d_%0d", NUM_CHANNELS, CODE_WIDTH, seed);
     end
     if ($value$plusargs("test=%s", only)) begin
       scenarios = '{only};
