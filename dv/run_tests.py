@@ -26,11 +26,14 @@ BUILDS = ["16,12", "8,12", "4,12", "16,10", "16,14", "4,10"]
 # once at start-up at -O0. GCC's time grows faster than the length of a function, so the
 # generated functions are split at 2,000 statements, which takes a third off a top-level build.
 # One output group keeps the generated files the same for any job count, so ccache can reuse a
-# build.
+# build. Dead store elimination and the alias walks of value numbering are switched off or
+# capped, since on the core's top-level file they took about a seventh of GCC's time at -O1
+# for no run time that could be measured.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
              "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-O2",
              "--timescale", "1ps/1ps", "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS",
-             "OPT_GLOBAL=-O1", "--output-split-cfuncs", "2000", "--output-groups", "1"]
+             "OPT_GLOBAL=-O1", "--output-split-cfuncs", "2000", "--output-groups", "1",
+             "-CFLAGS", "-fno-tree-dse -fno-dse --param=sccvn-max-alias-queries-per-access=100"]
 
 # Every Verilator build of make test counts lines, branches and cover properties, and every run
 # writes its data file, which make coverage merges and checks.
