@@ -106,11 +106,13 @@ longest remaining chain first, where a chain is a Verilator build or a vector
 folder followed by the longest run that needs it. The lengths are the
 processor times of the last run in ``build/test/times.tsv``, else those of
 ``dv/ci/durations.tsv``, which ``dv/ci/durations.py`` writes from a
-``times.tsv``, else a guess from the test's time-out. A build whose
-Verilator runs took less than a twelfth of its own time in
-``dv/ci/durations.tsv`` compiles its C++ at ``-O0`` instead of ``-O1``: the
-register file bench then builds in a sixth of the time, and the runs are
-about six times slower. ``make lint``,
+``times.tsv``, else a guess from the test's time-out. The file holds each
+Verilator build and run at the level its C++ was compiled at. A build
+compiles its C++ at ``-O0`` instead of ``-O1`` where, by these times, that
+saves more build time than its Verilator runs lose. Where only one level was
+timed, a build at ``-O0`` is taken to need two thirds of its time at ``-O1``
+and its runs six times as long. A build with a run that has no time in the
+file keeps ``-O1``. ``make lint``,
 ``make elab`` and ``make formal`` run at most ``NPROC`` tools at once.
 
 Simulators

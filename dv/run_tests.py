@@ -64,7 +64,7 @@ def flist(test):
     return [word for path in test["flists"] for word in ("-f", path)]
 
 
-def run(command, log, env=None, timeout=1800, label=None, stop=None):
+def run(command, log, env=None, timeout=1800, label=None, stop=None, level=""):
     log.parent.mkdir(parents=True, exist_ok=True)
     begin = time.monotonic()
     with open(log, "w") as out:
@@ -76,7 +76,7 @@ def run(command, log, env=None, timeout=1800, label=None, stop=None):
         except OSError as error:
             out.write(f"cannot start: {error}\n")
             with TIMES_LOCK:
-                TIMES.append((begin - START, 0.0, 0.0, 0, 127, label or log.relative_to(BUILD)))
+                TIMES.append((begin - START, 0.0, 0.0, 0, 127, label or log.relative_to(BUILD), level))
             return 127
         finished = threading.Event()
         killed = []
@@ -106,7 +106,7 @@ def run(command, log, env=None, timeout=1800, label=None, stop=None):
             status = 124 if killed[0].startswith("wall-clock") else 1
     with TIMES_LOCK:
         TIMES.append((begin - START, seconds, usage.ru_utime + usage.ru_stime, usage.ru_maxrss,
-                      status, label or log.relative_to(BUILD)))
+                      status, label or log.relative_to(BUILD), level))
     return status
 
 
@@ -128,28 +128,28 @@ def watch(log, pattern, finished, kill):
 
 def write_times():
     with open(BUILD / "times.tsv", "w") as out:
-        out.write("start\tseconds\tprocessor\tmemory_mb\tstatus\tlog\n")
-        for begin, seconds, processor, memory, status, log in sorted(TIMES, key=lambda item: item[0]):
-            out.write(f"{begin:.1f}\t{seconds:.1f}\t{processor:.1f}\t{memory // 1024}\t{status}\t{log}\n")
+        out.write("start\tseconds\tprocessor\tmemory_mb\tstatus\tlog\tlevel\n")
+        for begin, seconds, processor, memory, status, log, level in sorted(TIMES, key=lambda item: item[0]):
+            out.write(f"{begin:.1f}\t{seconds:.1f}\t{processor:.1f}\t{memory // 1024}\t{status}\t{log}\t{level}\n")
 
 
 def verilator_build(test, build, jobs, optimize=True):
     obj = BUILD / f"obj_{pathlib.Path(test['flists'][-1]).stem}_{tag(build)}"
     binary = obj / test["top"]
-    command = list(VERILATOR) if optimize and OPTIONS.optimize else [
-        word.replace("=-O1", "=-O0") for word in VERILATOR]
+    level = "-O1" if optimize else "-O0"
+    command = [word.replace("=-O1", "=" + level) for word in VERILATOR]
     command += (COVERAGE if OPTIONS.coverage else []) + [
         "-j", str(jobs), "--Mdir", str(obj), "--top-module", test["top"], "-o", test["top"]]
     command += defines(build) + flist(test)
-    status = run(command, obj.with_suffix(".log"))
+    status = run(command, obj.with_suffix(".log"), level=level)
     if status != 0:
-        return None
+        return None, level
 
     # the generated C++ and objects take a few hundred MB a build, and ccache holds them anyway
     for path in obj.iterdir():
         if path != binary and path.is_file():
             path.unlink()
-    return binary
+    return binary, level
 
 
 # the model's sources, the scenario and the generator's arguments decide the vector files
@@ -267,7 +267,8 @@ def coverage_file(test, build, seed):
     return COVERAGE_DIR / f"{test['name']}_{tag(build)}_{seed}.dat"
 
 
-def run_one(test, build, simulator, binary, seed, folders):
+def run_one(test, build, simulator, built, seed, folders):
+    binary, level = built if simulator == "verilator" else (None, "")
     name = f"{test['name']}[{build}][{simulator}][seed {seed}]"
     plusargs = [f"+seed={seed}"] + list(test.get("plusargs", []))
     if "case" in test:
@@ -294,7 +295,7 @@ def run_one(test, build, simulator, binary, seed, folders):
     if OPTIONS.stop_at_failure:
         command = ["stdbuf", "-oL", "-eL"] + command
     status = run(command, log, timeout=test.get("timeout", 1800),
-                 stop=FAILING_CHECK if OPTIONS.stop_at_failure else None)
+                 stop=FAILING_CHECK if OPTIONS.stop_at_failure else None, level=level)
     ok, detail = judge(log)
     if status != 0:
         ok, detail = False, f"exit {status}, {detail}"
@@ -383,7 +384,8 @@ def job_list(spec, only=None, long=False, simulators=("verilator", "sim"), build
 
 
 # Processor seconds of each task from the last run here, else from dv/ci/durations.tsv, else a
-# guess from the test's time-out.
+# guess from the test's time-out. A Verilator build and its runs are timed at the level its C++
+# was compiled at (-O1 or -O0), so a task can have a time for each level.
 @functools.cache
 def durations(committed_only=False):
     seconds = {}
@@ -399,12 +401,15 @@ def durations(committed_only=False):
         for fields in lines[1:]:
             row = dict(zip(header, fields))
             if row.get("status", "0") == "0":
-                seconds[row["log"]] = float(row["processor"])
+                seconds.setdefault(row["log"], {})[row.get("level", "")] = float(row["processor"])
     return seconds
 
 
-def cost(label, guess):
-    return durations().get(label, guess)
+def cost(label, guess, level=""):
+    times = durations().get(label)
+    if not times:
+        return guess
+    return times.get(level, next(iter(times.values())))
 
 
 def run_label(test, build, simulator, seed):
@@ -424,21 +429,42 @@ def vector_need(test, build):
     return (test["case"], build, test.get("at"), test.get("window_log2"))
 
 
-# A build whose Verilator runs in make test took less than a twelfth of its own time in
-# dv/ci/durations.tsv compiles its C++ at -O0. That takes a third off a core build and five
-# sixths off the register file bench, and makes the runs about six times slower. The choice
-# follows the whole list and the committed times, so that a subset of the list or a later run
-# builds the same way.
+# A build compiles its C++ at -O0 where that saves more build time than its Verilator runs in
+# make test lose by it, by the committed times of dv/ci/durations.tsv. The choice follows the
+# whole list and the committed times, so that a subset of the list or a later run builds the
+# same way. A build or a run without a committed time at either level keeps -O1.
+O0_RUN_FACTOR = 6.0
+O0_BUILD_FACTOR = 2 / 3
+
+
+def level_time(times, level, factor):
+    if level in times:
+        return times[level]
+    other = "-O1" if level == "-O0" else "-O0"
+    return times[other] * factor if other in times else None
+
+
 def quick_builds(spec):
     measured = durations(committed_only=True)
-    runs = {}
+    builds = {}
     for test, build, simulator, seed in job_list(spec, simulators=("verilator",)):
         key = ("build", test["top"], tuple(test["flists"]), build)
-        seconds = measured.get(run_label(test, build, simulator, seed))
-        known, total, label = runs.get(key, (True, 0.0, build_label(test, build)))
-        runs[key] = (known and seconds is not None, total + (seconds or 0.0), label)
-    return {key for key, (known, total, label) in runs.items()
-            if known and label in measured and total < measured[label] / 12}
+        label = build_label(test, build)
+        known, fast_runs, _ = builds.get(key, (label in measured, 0.0, label))
+        times = measured.get(run_label(test, build, simulator, seed))
+        seconds = level_time(times, "-O1", 1 / O0_RUN_FACTOR) if times else None
+        builds[key] = (known and seconds is not None, fast_runs + (seconds or 0.0), label)
+    quick = set()
+    for key, (known, fast_runs, label) in builds.items():
+        if not known:
+            continue
+        fast_build = level_time(measured[label], "-O1", 1 / O0_BUILD_FACTOR)
+        slow_build = level_time(measured[label], "-O0", O0_BUILD_FACTOR)
+        if fast_build is None or slow_build is None:
+            continue
+        if slow_build + fast_runs * O0_RUN_FACTOR < fast_build + fast_runs:
+            quick.add(key)
+    return quick
 
 
 # Each worker may need a few GB (a top-level build or a long run), so the job count also
@@ -486,33 +512,37 @@ def main():
     # counts its own time and that of its longest run.
     build_jobs = min(2, workers)
     scheduler = Scheduler(workers)
+    quick = quick_builds(spec) if OPTIONS.optimize else None
     tail = {}
     run_keys = []
     for index, (test, build, simulator, seed) in enumerate(jobs):
         needs = []
+        level = ""
         if simulator == "verilator":
             needs.append(("build", test["top"], tuple(test["flists"]), build))
+            level = "-O1" if quick is not None and needs[0] not in quick else "-O0"
         case_key = vector_need(test, build) if "case" in test else None
         if case_key:
             needs.append(("vectors",) + case_key)
-        length = cost(run_label(test, build, simulator, seed), test.get("timeout", 1800) / 6)
+        length = cost(run_label(test, build, simulator, seed), test.get("timeout", 1800) / 6, level)
         for need in needs:
             tail[need] = max(tail.get(need, 0.0), length)
 
         def task(*inputs, test=test, build=build, simulator=simulator, seed=seed,
                  case_key=case_key):
-            binary = inputs[0] if simulator == "verilator" else None
+            built = inputs[0] if simulator == "verilator" else None
             folders = {case_key: inputs[-1]} if case_key else {}
-            return run_one(test, build, simulator, binary, seed, folders)
+            return run_one(test, build, simulator, built, seed, folders)
 
         run_keys.append((("run", index), (-length, index), needs, task))
     builds = {(t["top"], tuple(t["flists"]), b): t for t, b, s, _ in jobs if s == "verilator"}
-    quick = quick_builds(spec)
     for key, test in builds.items():
         key = ("build",) + key
-        length = cost(build_label(test, key[3]), 300.0 if "core" in test["top"] else 120.0)
+        optimize = quick is not None and key not in quick
+        length = cost(build_label(test, key[3]), 300.0 if "core" in test["top"] else 120.0,
+                      "-O1" if optimize else "-O0")
         scheduler.add(key, (-(length + tail[key]), 0), [],
-                      lambda test=test, build=key[3], optimize=key not in quick:
+                      lambda test=test, build=key[3], optimize=optimize:
                       verilator_build(test, build, build_jobs, optimize))
     for key in [k for k in tail if k[0] == "vectors"]:
         length = cost(vector_label(*key[1:]), 20.0)
