@@ -1461,7 +1461,12 @@ runs its test, after the unchanged design has passed the same tests. A
 mutant's run is stopped as soon as its log shows a failing check (a mismatch,
 an assertion or the testbench's cycle watchdog), and the mutant is then
 killed. Any other failure of the run (a build error, a crash or a wall-clock
-time-out) is an error that fails the target. A mutant is built without
+time-out) is an error that fails the target. Where the mutant's test runs
+under the simulator on (16, 12), the mutant runs there first, because the
+simulator needs no build, and a failing check in that run kills it. Any other
+end of that run sends the mutant on to Verilator, whose verdict then stands.
+The unchanged design passes the same tests under both simulators before any
+verdict is reported. A mutant that goes to Verilator is built without
 coverage and with the C++ at ``-O0``, which takes about a third off its build
 for a run that mostly ends early. Its testbench writes its log a line at a
 time, so that the first failing check shows while the run goes on. A mutant that survives gets a new test, or is shown equivalent

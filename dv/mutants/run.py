@@ -42,13 +42,13 @@ def apply(row):
 # A mutant is built without coverage and without C++ optimization, since its run mostly ends
 # early, at its first failing check. The reference keeps the coverage builds of make test,
 # which come from the compiler cache.
-def test(folder, build, names, jobs=2, mutant=False):
+def test(folder, build, names, jobs=2, mutant=False, simulators="verilator"):
     shutil.rmtree(build, ignore_errors=True)
     # every copy shares the vector files of the unmutated tree, since the model is the same
     env = dict(os.environ, SCO_BUILD_DIR=str(build),
                SCO_VECTOR_CACHE=os.environ.get("SCO_VECTOR_CACHE", str(ROOT / "build/vector_cache")))
     return subprocess.run(
-        [sys.executable, "dv/run_tests.py", "--only", *names, "--simulators", "verilator",
+        [sys.executable, "dv/run_tests.py", "--only", *names, "--simulators", simulators,
          "--builds", "16,12", "--one-seed", "--jobs", str(jobs)]
         + (["--no-coverage", "--no-optimize", "--stop-at-failure"] if mutant else []), cwd=folder,
         capture_output=True, text=True, env=env)
@@ -74,10 +74,31 @@ def test_seconds():
     return total
 
 
-def run(row):
+# tests whose run on (16, 12) includes one under the simulator
+def simulated_tests():
+    spec = tomllib.loads((ROOT / "dv/tests/tests.toml").read_text())
+    return {test["name"] for test, _, _, _ in run_tests.job_list(
+        spec, [t["name"] for t in spec["test"]], simulators=("sim",), builds="16,12", one_seed=True)}
+
+
+def failing_check(build):
+    logs = sorted((build / "logs").glob("*.log"))
+    return any(CHECK.search(log.read_text(errors="replace")) for log in logs)
+
+
+# The simulator needs no build, so a mutant whose test runs under it is run there first. A
+# failing check there kills it. Anything else goes on to the Verilator run, whose verdict then
+# stands as before.
+def run(row, simulated=frozenset()):
     folder, problem = apply(row)
     if folder is None:
         return row, "error", problem
+    if row["test"] in simulated:
+        result = test(folder, folder / "build_sim", [row["test"]], mutant=True, simulators="sim")
+        shutil.rmtree(folder / "build_sim" / "vectors", ignore_errors=True)
+        if result.returncode != 0 and failing_check(folder / "build_sim"):
+            shutil.rmtree(folder / "rtl", ignore_errors=True)
+            return row, "killed", "under the simulator"
     result = test(folder, folder / "build", [row["test"]], mutant=True)
     # the logs stay, the copy's builds and vectors go
     for path in list((folder / "build").glob("obj_*")) + [folder / "build" / "vectors", folder / "rtl"]:
@@ -89,9 +110,8 @@ def run(row):
         return row, "error", "wall-clock time-out"
     if result.returncode == 0:
         return row, "survived", ""
-    logs = sorted((folder / "build/logs").glob("*.log"))
-    if any(CHECK.search(log.read_text(errors="replace")) for log in logs):
-        return row, "killed", ""
+    if failing_check(folder / "build"):
+        return row, "killed", "under Verilator"
     return row, "error", "test failed without a failing check"
 
 
@@ -115,9 +135,10 @@ def main():
     names = sorted({r["test"] for r in rows})
     seconds = test_seconds()
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
-        reference = pool.submit(test, ROOT, WORK / "reference", names, 2)
+        reference = pool.submit(test, ROOT, WORK / "reference", names, 2, False, "verilator,sim")
+        simulated = frozenset(simulated_tests())
         order = sorted(rows, key=lambda row: -seconds.get(row["test"], 0.0))
-        futures = {row["id"]: pool.submit(run, row) for row in order}
+        futures = {row["id"]: pool.submit(run, row, simulated) for row in order}
         reference = reference.result()
         if reference.returncode != 0:
             for future in futures.values():
