@@ -111,7 +111,8 @@ Verilator build and run at the level its C++ was compiled at. A build
 compiles its C++ at ``-O0`` instead of ``-O1`` where, by these times, that
 saves more build time than its Verilator runs lose. Where only one level was
 timed, a build at ``-O0`` is taken to need two thirds of its time at ``-O1``
-and its runs six times as long. A build with a run that has no time in the
+and its runs five times as long. The run-time library of Verilator stays at
+``-O1`` in every build, so that all builds share one compiled copy of it. A build with a run that has no time in the
 file keeps ``-O1``. ``make lint``,
 ``make elab`` and ``make formal`` run at most ``NPROC`` tools at once.
 

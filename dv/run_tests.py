@@ -136,8 +136,9 @@ def write_times():
 def verilator_build(test, build, jobs, optimize=True):
     obj = BUILD / f"obj_{pathlib.Path(test['flists'][-1]).stem}_{tag(build)}"
     binary = obj / test["top"]
+    # the run-time library stays at -O1, since ccache shares it between all builds
     level = "-O1" if optimize else "-O0"
-    command = [word.replace("=-O1", "=" + level) for word in VERILATOR]
+    command = [word.replace("OPT_FAST=-O1", "OPT_FAST=" + level) for word in VERILATOR]
     command += (COVERAGE if OPTIONS.coverage else []) + [
         "-j", str(jobs), "--Mdir", str(obj), "--top-module", test["top"], "-o", test["top"]]
     command += defines(build) + flist(test)
@@ -433,7 +434,7 @@ def vector_need(test, build):
 # make test lose by it, by the committed times of dv/ci/durations.tsv. The choice follows the
 # whole list and the committed times, so that a subset of the list or a later run builds the
 # same way. A build or a run without a committed time at either level keeps -O1.
-O0_RUN_FACTOR = 6.0
+O0_RUN_FACTOR = 5.0
 O0_BUILD_FACTOR = 2 / 3
 
 
