@@ -109,11 +109,14 @@ longest remaining chain first, where a chain is a Verilator build or a vector
 folder followed by the longest run that needs it. The lengths are the
 processor times of the last run in ``build/test/times.tsv``, else those of
 ``dv/ci/durations.tsv``, which ``dv/ci/durations.py`` writes from a
-``times.tsv``, else a guess from the test's time-out. A build whose
-Verilator runs took less than a twelfth of its own time in
-``dv/ci/durations.tsv`` compiles its C++ at ``-O0`` instead of ``-O1``: the
-register file bench then builds in a sixth of the time, and the runs are
-about six times slower. ``make lint``,
+``times.tsv``, else a guess from the test's time-out. The file holds each
+Verilator build and run at the level its C++ was compiled at. A build
+compiles its C++ at ``-O0`` instead of ``-O1`` where, by these times, that
+saves more build time than its Verilator runs lose. Where only one level was
+timed, a build at ``-O0`` is taken to need two thirds of its time at ``-O1``
+and its runs five times as long. The run-time library of Verilator stays at
+``-O1`` in every build, so that all builds share one compiled copy of it. A build with a run that has no time in the
+file keeps ``-O1``. ``make lint``,
 ``make elab`` and ``make formal`` run at most ``NPROC`` tools at once.
 
 Simulators
@@ -1590,7 +1593,12 @@ runs its test, after the unchanged design has passed the same tests. A
 mutant's run is stopped as soon as its log shows a failing check (a mismatch,
 an assertion or the testbench's cycle watchdog), and the mutant is then
 killed. Any other failure of the run (a build error, a crash or a wall-clock
-time-out) is an error that fails the target. A mutant is built without
+time-out) is an error that fails the target. Where the mutant's test runs
+under the simulator on (16, 12), the mutant runs there first, because the
+simulator needs no build, and a failing check in that run kills it. Any other
+end of that run sends the mutant on to Verilator, whose verdict then stands.
+The unchanged design passes the same tests under both simulators before any
+verdict is reported. A mutant that goes to Verilator is built without
 coverage and with the C++ at ``-O0``, which takes about a third off its build
 for a run that mostly ends early. Its testbench writes its log a line at a
 time, so that the first failing check shows while the run goes on. A mutant that survives gets a new test, or is shown equivalent
