@@ -37,8 +37,9 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
 # Hold after global route met by under 1 ps at BC, so repair leaves a margin for the
-# extracted parasitics of the routed wires.
-export HOLD_SLACK_MARGIN = 20
+# extracted parasitics of the routed wires. A margin of 20 ps still left four endpoints
+# 5 ps short at BC after detailed route.
+export HOLD_SLACK_MARGIN = 40
 
 export NUM_CORES ?= 3
 
