@@ -1629,11 +1629,18 @@ frequency, relative to a full-scale sine of amplitude 32768, in dBFS. A spur
 within eight bins of the tone cannot be told from it and is not counted.
 Harmonics of the tone are not interleaving spurs.
 
-Note that for a tone at exactly k·fs/M (800 and 1600 MHz in the default
-build) the image at k·fs/M − f falls at 0 Hz, together with the converter's
-common offset, which the block never changes. The measurement counts that bin
-as a spur, so the mean of the plant's offsets alone sets its level there
-(−60.4 dBFS for a mean of 1.39 LSB).
+Before the window, the measurement removes the converter's common offset
+from the record, as the block passes it, and then judges the 0 Hz bin like
+any other spur bin. The common offset is m · 2^(16 − N) output LSB, where m
+is the mean of the plant's channel offsets in LSB, and it is computed from
+the plant, never from the output. The block's offsets always keep a mean of
+exactly zero and its gains average exactly 1.0 (:doc:`calibration`,
+Limits), so the common offset reaches the output unchanged and is a property
+of the signal, not an interleaving spur. What remains at 0 Hz is the image
+at k·fs/M − f and the product of the remaining gain and offset mismatches.
+The removal changes only the bins within three of 0 Hz, so it matters only
+for a tone within seven bins of k·fs/M (800 and 1600 MHz in the default
+build). Every run that measures such a tone starts from reset coefficients.
 
 Target 1, spurs (``target_spur``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -9,7 +9,7 @@ from .generation import Generation, StimulusError
 from .pipeline import DRAIN, FLIP_GUARD, LOCK_GUARD, Exclude, Pipeline
 from .plant import BandNoise, Multitone, Plant, dbfs_amplitude, reference_errors
 from .period import SOLVE_FRAMES, TAP_LATENCY, decision_points
-from .spur import ActiveRecorder
+from .spur import ActiveRecorder, common_offset
 from .core_stimulus import Capture, ExcludeClear, HistRead, HistWrite, LogOverflowClear, LogPop
 from .stimulus import (Apb, CfgSet, Comment, Ctrl, FaultClear, Flip, Frame, Gen, OverrangeClear, Ready, Reset,
                        ShadowWrite, StuckThreshold, SwReq, TableClear, TableLock, TableRead, TableVerify,
@@ -348,7 +348,8 @@ class CaseBuilder:
         if spec is None:
             return
         count = spec.get("frames", frames)
-        window = {"name": spec["name"], "first": first + (frames - count) // 2, "count": count}
+        window = {"name": spec["name"], "first": first + (frames - count) // 2, "count": count,
+                  "common": common_offset(self.build, self.plant)}
         if isinstance(getattr(self.signal, "analog", None), Multitone):
             window["tone"] = float(self.signal.analog.frequencies[0])
         self.measures.append(window)

@@ -75,9 +75,16 @@ class SpurReport:
                 f"spur {level:.2f} dBFS ({label}, {frequency / 1e6:.3f} MHz)")
 
 
-def measure(samples, channels, sample_rate=SAMPLE_RATE, tone=None, full_scale=FULL_SCALE):
+def common_offset(build, plant):
+    """The converter's common offset in output units, as the block passes it. The block's offsets
+    sum to zero and its gains average 1.0, so the mean of the plant's offsets reaches the output
+    unchanged."""
+    return float(np.mean(plant.offset)) * build.output_lsb
+
+
+def measure(samples, channels, sample_rate=SAMPLE_RATE, tone=None, full_scale=FULL_SCALE, common=0.0):
     # a spur within two lobes of the tone cannot be told from it and is listed as skipped
-    spectrum = power_spectrum(samples, full_scale)
+    spectrum = power_spectrum(np.asarray(samples, dtype=float) - common, full_scale)
     count = len(samples)
     step = sample_rate / count
     if tone is None:
@@ -151,7 +158,7 @@ def tone_sweep(build, plant, generation, tables, mask=0, frequencies=SWEEP_MHZ, 
                               overrange.reshape(frames, -1), generation)
         # the first frame lacks the frame before it, and the last one is held for the mask
         reports.append(measure(done["z"][1:RECORD_FRAMES + 1].ravel(), build.channels,
-                               tone=frequency * 1e6))
+                               tone=frequency * 1e6, common=common_offset(build, plant)))
     return reports
 
 
@@ -191,14 +198,15 @@ def main():
         valid, _, data = read_expected(args.capture, build.lanes)
     else:
         valid, data = case.expected.valid, case.expected.data
+    plant = CaseBuilder(build, spec).plant
+    print(f"common offset {common_offset(build, plant):.3f} output LSB, removed before the window")
     worst = -np.inf
     for window in case.measures:
         samples = capture_stream(valid, data, window["first"], window["count"])
-        report = measure(samples, build.channels, tone=window.get("tone"))
+        report = measure(samples, build.channels, tone=window.get("tone"), common=window["common"])
         worst = max(worst, report.worst[2])
         print(f"{window['name']}: {report.summary()}")
     if case.sweeps:
-        plant = CaseBuilder(build, spec).plant
         for name, cycle, report in sweep_points(case, spec, plant):
             worst = max(worst, report.worst[2])
             print(f"sweep {name} (cycle {cycle}): {report.summary()}")
