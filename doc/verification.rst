@@ -492,8 +492,8 @@ runs the same scenario file on ``tb_core.sv``. The window is 2^12 frames
        multitone of target 1, then a −1 dBFS tone at 800.012256 MHz for 16
        periods of 8221 frames with a record at the end of each, every
        interleaving spur below −70 dBFS. The worst spur measured by
-       ``make test`` is −80.3 dBFS, in the record of period 5, which leaves
-       a margin of 10.3 dB
+       ``make test`` is −87.7 dBFS (the image at fs/M + f, 1600.012 MHz),
+       in the record of period 15, which leaves a margin of 17.7 dB
    * - ``table_swap_tone``
      - exists
      - 16 windows at W = 16 on the four −13 dBFS tones of the model's target
