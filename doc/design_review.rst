@@ -46,10 +46,12 @@ with its fix and the test or run that covers it.
        k·fs/M in the band with 1 MHz on either side, after convergence on a
        multitone, no spur above −77.8 dBFS; stats_variation and
        stats_variation_excluded. target_spur_b (1000 to 1800 MHz) meets the
-       limit on every tone but exactly 1600 MHz, where the 0 Hz bin holds
-       the converter's common offset, and case3_alias (a tone at
-       800.012256 MHz) misses it from its ninth period on. Both are listed
-       known issues
+       limit on every tone but exactly 1600 MHz, a listed known issue, where
+       its 0 Hz bin read the converter's common offset (−58.4 dBFS). The spur
+       measurement now removes that offset before the window, and
+       target_spur_b has not been measured that way. case3_alias (a tone at
+       800.012256 MHz, ``make test-long``) stays below −79.1 dBFS in all 16
+       periods
    * - DR-3
      - A table swap of channel 3 waits for its check while windows are
        invalid. Meanwhile the table program of channel 4, or an APB preload
