@@ -495,8 +495,8 @@ runs the same scenario file on ``tb_core.sv``. The window is 2^12 frames
        multitone of target 1, then a −1 dBFS tone at 800.012256 MHz for 16
        periods of 8221 frames with a record at the end of each, every
        interleaving spur below −70 dBFS. The worst spur measured by
-       ``make test`` is −80.3 dBFS, in the record of period 5, which leaves
-       a margin of 10.3 dB
+       ``make test`` is −87.7 dBFS (the image at fs/M + f, 1600.012 MHz),
+       in the record of period 15, which leaves a margin of 17.7 dB
    * - ``table_swap_tone``
      - exists
      - 16 windows at W = 16 on the four −13 dBFS tones of the model's target
@@ -1637,11 +1637,18 @@ frequency, relative to a full-scale sine of amplitude 32768, in dBFS. A spur
 within eight bins of the tone cannot be told from it and is not counted.
 Harmonics of the tone are not interleaving spurs.
 
-Note that for a tone at exactly k·fs/M (800 and 1600 MHz in the default
-build) the image at k·fs/M − f falls at 0 Hz, together with the converter's
-common offset, which the block never changes. The measurement counts that bin
-as a spur, so the mean of the plant's offsets alone sets its level there
-(−60.4 dBFS for a mean of 1.39 LSB).
+Before the window, the measurement removes the converter's common offset
+from the record, as the block passes it, and then judges the 0 Hz bin like
+any other spur bin. The common offset is m · 2^(16 − N) output LSB, where m
+is the mean of the plant's channel offsets in LSB, and it is computed from
+the plant, never from the output. The block's offsets always keep a mean of
+exactly zero and its gains average exactly 1.0 (:doc:`calibration`,
+Limits), so the common offset reaches the output unchanged and is a property
+of the signal, not an interleaving spur. What remains at 0 Hz is the image
+at k·fs/M − f and the product of the remaining gain and offset mismatches.
+The removal changes only the bins within three of 0 Hz, so it matters only
+for a tone within seven bins of k·fs/M (800 and 1600 MHz in the default
+build). Every run that measures such a tone starts from reset coefficients.
 
 Target 1, spurs (``target_spur``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
