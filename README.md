@@ -43,7 +43,8 @@ Built and tested:
   1/16 LSB with even parity, on one-port RAMs. Sets of P tables per channel
   plus a rotating spare set, a spare write and read port in entry pairs, a
   writer tag and lock, and a verify pass (parity, equal copies, monotone
-  transfer). A parity error zeroes the sample's delta, flags the lane in
+  transfer). Every spare port access reaches the macros one cycle after its
+  request, from a command register and one write data register per set. A parity error zeroes the sample's delta, flags the lane in
   TUSER and reports the channel. A set that was never committed gives delta 0.
 - Per-channel offset subtraction and 18-bit gain with rounding and
   saturation.
@@ -88,7 +89,8 @@ Built and tested:
   ownership, and five totals per run.
 - Solver table program on the window program's engine: code density,
   forward and backward smoothing, code widths forced to zero where the
-  excitation is low, code centres with the weighted mean and slope removed,
+  excitation is low, the slow trend of the code width errors removed before
+  the centres are summed, code centres with the weighted mean and slope removed,
   deltas in 1/16 LSB with the monotone rule, written to the spare in chunks of
   at most 512 cycles that never delay the window program, and a verify pass.
 - Table loop: runs armed at decision points (retired channels first, then
@@ -102,7 +104,9 @@ Built and tested:
   and the saturation, clipping and out-of-band tests leave out the sums that
   touch them, so a dead channel under in-band broadband traffic is excluded
   within the bound of `doc/health.rst` while an interferer above fs/6 still
-  invalidates the window. The other slots must agree in power (the
+  invalidates the window. The out-of-band test reads every pair and triple
+  of the filled stream, excluded slots included, so an interferer reaches it
+  with a channel excluded as it does with every channel included. The other slots must agree in power (the
   candidates' neighbours within twice the limit), so a tone near k·fs/(2M)
   excludes nothing. Stuck channels from
   the ingress counters, the exclusion mask with its effects on every
@@ -145,8 +149,9 @@ test, elab, formal, coverage, mutants, each failed step followed by a `FAIL
 make <step>` line. `.ci/run` installs what is missing and calls it. The
 number of jobs follows `nproc` and the free memory. `dv/run_tests.py` builds
 each testbench once per build with line and cover point coverage, starts a
-run as soon as its build and vectors exist (the longest chains first), and
-keeps vectors in `build/vector_cache/` under a hash of the model, scenario,
+run as soon as its build and vectors exist (the longest chains first),
+compiles a build at `-O0` where its runs are short enough that the build
+time saved outweighs them (`dv/ci/durations.tsv`), and keeps vectors in `build/vector_cache/` under a hash of the model, scenario,
 build and level. A calibration scenario runs on the core testbench under one
 simulator and on the top-level twin under the other (doc/verification.rst,
 "Simulators"). Verilator's C++ goes through ccache in `build/ccache/`. The tools are Verilator 5.052, slang 11,
@@ -159,12 +164,12 @@ tools listed in `tools/README.rst`.
 | `make test` | the model's own tests in up to four processes, beside every test of `dv/tests/tests.toml` not marked long, under Verilator (random initial state, coverage on) and the simulator |
 | `make elab` | synthesis reads the whole design on every build and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | the seven proofs in `formal/`, each within 10 minutes |
-| `make mutants` | the mutant table of the units whose tests pass; a run stops at its first failing check |
+| `make mutants` | the mutant table of the units whose tests pass; a mutant runs first under the simulator where its test does, and a run stops at its first failing check |
 | `make coverage` | merges the coverage data of `make test` and fails below 90% of lines or branches, on an unhit cover property or plan cover point, and on an exclusion without a reason or one that matches nothing (`dv/coverage/exclusions.toml`) |
-| `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 (hours, outside CI) |
+| `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 and the unit runs on every build (several processor-hours and up to 8 GB a job, outside CI) |
 | `make model-targets` | the model's closed loop for targets 1 and 2 at W = 16, three plant seeds at (16, 12) and one at (8, 12) and (4, 12) (outside CI) |
-| `make synth` | synthesis of `sco_top`, or of `SYNTH_TOP`, at the slow corner (outside CI) |
-| `make pnr` | synthesis and layout of the 8-lane, 4-channel, 10-bit build of `sco_top` from `syn/pnr/config.mk` and `syn/constraints.sdc` at the slow and fast corners, the report check, the equivalence check of the routed netlist, a gate-level test against the model's vectors and the reset check from an unknown state (outside CI; see Known issues) |
+| `make synth` | synthesis of `sco_top`, or of `SYNTH_TOP`, at the slow corner, with the netlist's timing before buffering, its endpoints below zero and its worst paths in `build/synth/` (outside CI) |
+| `make pnr` | synthesis and layout of the 8-lane, 4-channel, 10-bit build of `sco_top` from `syn/pnr/config.mk` and `syn/constraints.sdc` at the slow and fast corners, the report check, the equivalence checks of the synthesized and the routed netlist, a gate-level test against the model's vectors and the reset check from an unknown state (outside CI; see Known issues). `make pnr-units` checks the equivalence of each unit of that build on its own |
 
 ## Measured results
 
