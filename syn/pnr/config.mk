@@ -37,9 +37,10 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
 # Hold after global route met by under 1 ps at BC, so repair leaves a margin for the
-# extracted parasitics of the routed wires. A margin of 20 ps still left four endpoints
-# 5 ps short at BC after detailed route.
-export HOLD_SLACK_MARGIN = 40
+# extracted parasitics of the routed wires. On the current RTL 20 ps leaves four endpoints
+# up to 5.4 ps short at BC after detailed route, and 40 ps meets hold but leaves two
+# setup endpoints 28.4 ps short at WC, so the smaller margin stays.
+export HOLD_SLACK_MARGIN = 20
 
 export NUM_CORES ?= 3
 
