@@ -45,13 +45,10 @@ with its fix and the test or run that covers it.
        900 MHz with 399, 401, 799 and 801 MHz, and every k·fs/(2M) and
        k·fs/M in the band with 1 MHz on either side, after convergence on a
        multitone, no spur above −77.8 dBFS; stats_variation and
-       stats_variation_excluded. target_spur_b (1000 to 1800 MHz) meets the
-       limit on every tone but exactly 1600 MHz, a listed known issue, where
-       its 0 Hz bin read the converter's common offset (−58.4 dBFS). The spur
-       measurement now removes that offset before the window, and
-       target_spur_b has not been measured that way. case3_alias (a tone at
-       800.012256 MHz, ``make test-long``) stays below −79.1 dBFS in all 16
-       periods
+       stats_variation_excluded. target_spur_b (1000 to 1800 MHz, with 1199,
+       1200, 1201, 1599, 1600 and 1601 MHz), no spur above −87.9 dBFS.
+       case3_alias (a tone at 800.012256 MHz, ``make test-long``) stays below
+       −79.1 dBFS in all 16 periods
    * - DR-3
      - A table swap of channel 3 waits for its check while windows are
        invalid. Meanwhile the table program of channel 4, or an APB preload
@@ -221,9 +218,8 @@ with its fix and the test or run that covers it.
        half-window estimate (``HALF_K``). A −1 dBFS tone swept within ±3 MHz
        of 400, 800, 1200 and 1600 MHz passes only updates that leave spurs
        below −78 dBFS.
-     - Not covered. case3_alias (a long run) stays below −80 dBFS for eight
-       periods and then misses the limit (−65.7 to −67.0 dBFS), a listed
-       known issue, while case3_alias_w12 passes at W = 12
+     - case3_alias (a long run), no spur above −79.1 dBFS over its 16
+       periods, and case3_alias_w12 at W = 12, no spur above −87.7 dBFS
    * - DR-17
      - Gaussian traffic of 512 LSB RMS from 108 MHz to 1794 MHz at W = 16
        leaves 1.6 LSB RMS of random error in the tapered slot means. With a

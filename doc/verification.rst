@@ -1471,9 +1471,9 @@ Results
 
 Measured by ``make coverage`` over the data files of the Verilator runs of
 one clean-clone ``make ci``, in which every run of the list passed but for
-``interferer_excluded``, a listed known issue whose vectors are refused by the
-model and which leaves no data file. Points are counted after the
-exclusions.
+``interferer_three_eighths_four`` and ``interferer_near_three_eighths_four``,
+listed known issues whose vectors are refused by the model and which leave no
+data file. Points are counted after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -1483,13 +1483,13 @@ exclusions.
      - Hit
      - Goal
    * - line points
-     - 899 of 900 (99.9%)
+     - 907 of 908 (99.9%)
      - 90%
    * - branch points
-     - 1078 of 1086 (99.3%)
+     - 1096 of 1104 (99.3%)
      - 90%
    * - cover properties of the RTL and the testbenches
-     - 151 of 151, and 4 excluded as unreachable
+     - 153 of 153, and 4 excluded as unreachable
      - every one
    * - plan cover points
      - 28 of 28
