@@ -202,7 +202,7 @@ block never changes, is removed from each record before the window, so the
 | bit-exactness against the model | every output frame, token, decision, verdict, log entry and snapshot read equal on every scenario | `make test`, `make test-long` |
 | target 1 on the RTL, 100 to 900 MHz: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running | worst interleaving spur −87.1 dBFS (100 MHz, image at 900 MHz); the 800 MHz records −90.4 to −90.8 dBFS over the 52 records | `make test-long` (`target_spur_a`) |
 | target 1 on the RTL, 1000 MHz to 1.8 GHz, the same way, with 1199, 1200, 1201, 1599, 1600 and 1601 MHz | worst interleaving spur −87.9 dBFS over the 52 records; at exactly 1600 MHz −89.5 to −90.0 dBFS | `make test-long` (`target_spur_b`) |
-| target 1 on the RTL at every k·fs/(2M) and k·fs/M in the band (400, 800, 1200 and 1600 MHz) and 1 MHz either side, plant errors at the corners of their ranges with alternating signs | run on the previous version of the table program only: worst −77.8 dBFS at 1599 MHz; not finished on this version (see Known issues) | `make test-long` (`target_spur_alias`) |
+| target 1 on the RTL at every k·fs/(2M) and k·fs/M in the band (400, 800, 1200 and 1600 MHz) and 1 MHz either side, plant errors at the corners of their ranges with alternating signs | worst interleaving spur −77.75 dBFS over the 48 records | `make test-long` (`target_spur_alias`) |
 | target 1 on the RTL, skews +4, 0, −4, 0 ps repeated over the 16 channels, with the loop | worst −70.14 dBFS at 1.8 GHz and −71.37 dBFS at 100 MHz, both met (0.14 dB margin at 1.8 GHz) | `make test-long` (`target_spur_skew_pattern`) |
 | target 1 on the RTL in the (8, 12) and (4, 12) builds at 100, 950 and 1800 MHz, with the loop | worst −74.25 and −73.64 dBFS | `make test-long` (`target_spur_8way`, `target_spur_4way`) |
 | DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −79.1 dBFS over the 16 records, no bad commit | `make test-long` (`case3_alias`) |
@@ -350,11 +350,11 @@ Verification and implementation notes:
   `case1_broadband` (3,344,574 checks), `case1_broadband_line_free` and
   `case1_broadband_spurs` (listed known issues), `table_swap_tone` and
   `case3_alias`. Not run on this version, for lack of time: the long
-  top-level twins, the `_all` unit runs, `target_spur_alias` (passed on the
-  version before the table program's trend removal, −77.8 dBFS),
-  `case4_gaussian` and `case4_gaussian_spurs`, `table_eligibility_w14`, and
-  `stats_dr1` at W = 18 (passed on every build before the statistics' slope
-  product was split into two products).
+  top-level twins and the `_all` unit runs. `case4_gaussian`,
+  `table_eligibility_w14` and `stats_dr1` at W = 18 were started and had not
+  finished when this was written (the first was stopped once by a full
+  disk); `stats_dr1` passed on every build before the statistics' slope
+  product was split into two products.
 - Before buffering, the netlist of `make synth` still has 1139 endpoints
   below zero (worst −313 ps): the Booth select nets inside the statistics'
   slope multiplier, the solver sequencer into the statistics' read port
