@@ -354,7 +354,8 @@ Verification and implementation notes:
   `table_eligibility_w14` and `stats_dr1` at W = 18 were started and had not
   finished when this was written (the first was stopped once by a full
   disk); `stats_dr1` passed on every build before the statistics' slope
-  product was split into two products.
+  product was split into two products. `case4_gaussian_spurs` was not run on
+  this version, and its −45.4 dBFS above is from the previous one.
 - Before buffering, the netlist of `make synth` still has 1139 endpoints
   below zero (worst −313 ps): the Booth select nets inside the statistics'
   slope multiplier, the solver sequencer into the statistics' read port
