@@ -349,12 +349,11 @@ Verification and implementation notes:
   `case2_tone400` (8,988,092 checks), `case6_stuck` (3,344,580 checks),
   `case1_broadband` (3,344,574 checks), `case1_broadband_line_free` and
   `case1_broadband_spurs` (listed known issues), `table_swap_tone` and
-  `case3_alias`. Not run on this version, for lack of time: the long
-  top-level twins and the `_all` unit runs. `case4_gaussian`,
-  `table_eligibility_w14` and `stats_dr1` at W = 18 were started and had not
-  finished when this was written (the first was stopped once by a full
-  disk); `stats_dr1` passed on every build before the statistics' slope
-  product was split into two products. `case4_gaussian_spurs` was not run on
+  `case3_alias`, and `stats_dr1` at W = 18 on the six builds (about
+  1.6 million checks each). Not run on this version, for lack of time: the
+  long top-level twins and the `_all` unit runs. `case4_gaussian` and
+  `table_eligibility_w14` were started and had not finished when this was
+  written (the first was stopped once for memory and once by a full disk). `case4_gaussian_spurs` was not run on
   this version, and its −45.4 dBFS above is from the previous one.
 - Before buffering, the netlist of `make synth` still has 1139 endpoints
   below zero (worst −313 ps): the Booth select nets inside the statistics'
