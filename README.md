@@ -351,9 +351,12 @@ Verification and implementation notes:
   `case1_broadband_spurs` (listed known issues), `table_swap_tone` and
   `case3_alias`, and `stats_dr1` at W = 18 on the six builds (about
   1.6 million checks each). Not run on this version, for lack of time: the
-  long top-level twins and the `_all` unit runs. `case4_gaussian` and
-  `table_eligibility_w14` were started and had not finished when this was
-  written (the first was stopped once for memory and once by a full disk). `case4_gaussian_spurs` was not run on
+  long top-level twins and the `_all` unit runs. `case4_gaussian` passes
+  (10,033,307 checks). `table_eligibility_w14` fails on this version: the
+  model's scenario check counts no table swap where it expects at least two.
+  The table program has been 6 cycles a code pair longer since its trend
+  removal, and whether the scenario or the design must change was not found;
+  it and its top-level twin are listed known issues. `case4_gaussian_spurs` was not run on
   this version, and its −45.4 dBFS above is from the previous one.
 - Before buffering, the netlist of `make synth` still has 1139 endpoints
   below zero (worst −313 ps): the Booth select nets inside the statistics'
