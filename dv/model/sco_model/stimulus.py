@@ -262,28 +262,147 @@ class ExpectedCounters:
             yield f"{int(word):08x} " + " ".join(f"{int(value):08x}" for value in counts)
 
 
+HEX_CHARS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+# four hexadecimal digits of every 16-bit value
+HEX_TABLE = HEX_CHARS[(np.arange(1 << 16)[:, None] >> np.arange(12, -1, -4)) & 15]
+SPACE = ord(" ")
+NEWLINE = ord("\n")
+# rows formatted at once, to keep the character arrays to a few MB
+BLOCK_ROWS = 1 << 13
+SHORT_RUN = 64
+
+
+def hex_fits(values, digits):
+    values = np.asarray(values)
+    if values.dtype.kind not in "iub":
+        return False
+    return not values.size or (values.min() >= 0 and (digits >= 16 or values.max() < 1 << (4 * digits)))
+
+
+def fixed_hex(values, digits):
+    """Rows of non-negative integers as hexadecimal words of one width joined by single spaces,
+    as a uint8 array of characters."""
+    values = np.asarray(values).astype(np.uint64)
+    if values.ndim == 1:
+        values = values[:, None]
+    rows, columns = values.shape
+    groups = -(-digits // 4)
+    words = [HEX_TABLE[(values >> np.uint64(16 * (groups - 1 - group))) & np.uint64(0xFFFF)]
+             for group in range(groups)]
+    chars = np.full((rows, columns, digits + 1), SPACE, dtype=np.uint8)
+    chars[:, :, :digits] = np.concatenate(words, axis=2)[:, :, 4 * groups - digits:]
+    return chars.reshape(rows, columns * (digits + 1))[:, :-1]
+
+
+def text_block(fields):
+    """Joins character arrays and constant strings column-wise into newline-ended lines."""
+    rows = next(len(field) for field in fields if not isinstance(field, bytes))
+    parts = []
+    for field in fields:
+        if isinstance(field, bytes):
+            field = np.broadcast_to(np.frombuffer(field, dtype=np.uint8), (rows, len(field)))
+        parts.append(field)
+    parts.append(np.full((rows, 1), NEWLINE, dtype=np.uint8))
+    return np.concatenate(parts, axis=1).tobytes().decode("ascii")
+
+
+def frame_block(build, frames):
+    # None where a frame does not fit the fixed layout, and the frames are then written one by one
+    lanes = build.lanes
+    try:
+        codes = np.stack([frame.codes for frame in frames])
+    except ValueError:
+        return None
+    flags = np.array([(int(frame.valid), int(frame.token)) for frame in frames], dtype=np.int64)
+    overrange = np.array([frame.overrange for frame in frames])
+    if codes.ndim != 2 or not np.isin(flags, (0, 1)).all():
+        return None
+    if not hex_fits(codes, build.code_digits) or not hex_fits(overrange, lanes // 4):
+        return None
+    return text_block([b"frame ", fixed_hex(flags, 1), b" ", fixed_hex(overrange, lanes // 4), b" ",
+                       fixed_hex(codes, build.code_digits)])
+
+
+def write_frames(out, build, frames):
+    # a short run costs less line by line than as a block
+    text = frame_block(build, frames) if len(frames) >= SHORT_RUN else None
+    if text is None:
+        text = "".join(frame.line(build) + "\n" for frame in frames)
+    out.write(text)
+
+
 def write_stimulus(path, build, commands, header=()):
     with open(path, "w") as out:
         for text in header:
             out.write(f"# {text}\n")
+        frames = []
         for command in commands:
+            if type(command) is Frame:
+                frames.append(command)
+                if len(frames) == BLOCK_ROWS:
+                    write_frames(out, build, frames)
+                    frames = []
+                continue
+            if frames:
+                write_frames(out, build, frames)
+                frames = []
             out.write(command.line(build) + "\n")
+        if frames:
+            write_frames(out, build, frames)
+
+
+def expected_arrays(expected):
+    # None unless every line has the fixed layout of whole data
+    valid = np.asarray(expected.valid)
+    data = np.asarray(expected.data)
+    if data.dtype.kind not in "iu" or data.ndim != 2 or not data.shape[1] or len(data) < len(valid):
+        return None
+    if valid.dtype.kind not in "iub" or not np.isin(valid, (0, 1)).all():
+        return None
+    tuser = expected.tuser[:len(valid)]
+    words = np.array(tuser)
+    if words.dtype.kind not in "iu" and all(isinstance(word, (int, np.integer)) for word in tuser):
+        # a list that mixes words from bit 63 up with smaller ones converts to float64
+        try:
+            words = np.array(tuser, dtype=np.uint64)
+        except OverflowError:
+            return None
+    if words.shape != valid.shape or not hex_fits(words, 16):
+        return None
+    return valid.astype(np.int64), words.astype(np.uint64), data[:len(valid)]
 
 
 def write_expected(path, expected, header=()):
     with open(path, "w") as out:
         for text in header:
             out.write(f"# {text}\n")
-        for line in expected.lines():
-            out.write(line + "\n")
+        arrays = expected_arrays(expected)
+        if arrays is None:
+            for line in expected.lines():
+                out.write(line + "\n")
+            return
+        valid, tuser, data = arrays
+        for first in range(0, len(valid), BLOCK_ROWS):
+            rows = slice(first, first + BLOCK_ROWS)
+            out.write(text_block([fixed_hex(valid[rows], 1), b" ", fixed_hex(tuser[rows], 16), b" ",
+                                  fixed_hex(data[rows] & 0xFFFF, 4)]))
 
 
 def write_counters(path, counters, header=()):
     with open(path, "w") as out:
         for text in header:
             out.write(f"# {text}\n")
-        for line in counters.lines():
-            out.write(line + "\n")
+        words = counters.stuck_words()
+        counts = np.asarray(counters.count)
+        fixed = (counts.ndim == 2 and counts.shape[1] and len(words) == len(counts)
+                 and hex_fits(words, 8) and hex_fits(counts, 8))
+        if not fixed:
+            for line in counters.lines():
+                out.write(line + "\n")
+            return
+        for first in range(0, len(words), BLOCK_ROWS):
+            rows = slice(first, first + BLOCK_ROWS)
+            out.write(text_block([fixed_hex(words[rows], 8), b" ", fixed_hex(counts[rows], 8)]))
 
 
 def read_counters(path, lanes=32):
