@@ -199,6 +199,7 @@ class CaseBuilder:
         self.cycle = 0
         self.frame_cycles = []
         self.frame_valid = []
+        self.frame_arrays = (np.zeros(0, dtype=np.int64), np.zeros(0, dtype=bool))
         self.segments = [[0, None]]
         self.window_changes = [(0, 16)]
         self.snapshot_changes = []
@@ -328,19 +329,27 @@ class CaseBuilder:
 
         self._measure(options.get("measure"), self.frames, frames)
 
+        # every frame holds a view of its own row
+        rows = list(codes)
+        weights = np.left_shift(1, np.arange(lanes, dtype=np.int64))
+        bits = (np.asarray(overrange, dtype=bool) * weights).sum(axis=1).tolist()
+        valid_list = frame_valid.tolist()
+        commands = self.commands
+        token = self.token_next
         for index in range(frames):
-            self.commands += ready_low.get(index, [])
-            self.commands += extra.get(index, [])
-            bits = sum(1 << lane for lane in range(lanes) if overrange[index, lane])
-            frame = Frame(valid=bool(frame_valid[index]), codes=codes[index].copy(), overrange=bits,
-                          token=self.token_next)
-            self.token_next = False
-            self.commands.append(frame)
-            self.frame_cycles.append(self.cycle)
-            self.frame_valid.append(frame.valid)
-            self.frames += 1
-            self.cycle += 1
-            self.sample += lanes
+            if index in ready_low:
+                commands += ready_low[index]
+            if index in extra:
+                commands += extra[index]
+            commands.append(Frame(valid=valid_list[index], codes=rows[index], overrange=bits[index],
+                                  token=token))
+            token = False
+        self.token_next = token
+        self.frame_cycles.extend(range(self.cycle, self.cycle + frames))
+        self.frame_valid.extend(valid_list)
+        self.frames += frames
+        self.cycle += frames
+        self.sample += lanes * frames
         for index in sorted(key for key in ready_low if key >= frames):
             self.commands += ready_low[index]
 
@@ -447,7 +456,14 @@ class CaseBuilder:
         self.snapshot_changes.append((self.cycle, bool(step.get("enable", True))))
 
     def decisions(self):
-        return decision_points(self.frame_cycles, self.frame_valid, self.segments, self.window_changes)
+        # the frame lists only grow, so only their new part is converted
+        cycles, valid = self.frame_arrays
+        known = len(cycles)
+        if known < len(self.frame_cycles):
+            cycles = np.concatenate([cycles, np.array(self.frame_cycles[known:], dtype=np.int64)])
+            valid = np.concatenate([valid, np.array(self.frame_valid[known:], dtype=bool)])
+            self.frame_arrays = cycles, valid
+        return decision_points(cycles, valid, self.segments, self.window_changes)
 
     def _step_windows(self, step):
         self._core_only(step)
@@ -1336,8 +1352,7 @@ def build_case(build, spec):
         core.measuring = case.window_measure
         if case.sweeps:
             case.active = ActiveRecorder(core)
-        core.run(case.commands)
-        case.expected = core.expected()
+        case.expected = core.run(case.commands)
         case.core = core
         problems = check_expectations(build, spec, builder, core)
         if problems:

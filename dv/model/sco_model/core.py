@@ -6,7 +6,7 @@ import numpy as np
 from . import coef as coef_unit
 from . import solver
 from .build import LATENCY
-from .datapath import MASK_LEAD, fine_samples, offset_gain, skew_correct, tuser_word
+from .datapath import MASK_LEAD, fine_samples, offset_gain, skew_correct, tuser_words
 from .generation import StimulusError
 from .core_stimulus import Capture, ExcludeClear, HistRead, HistWrite, LogOverflowClear, LogPop
 from .datapath import RUN_MAX
@@ -33,6 +33,7 @@ LOCK_GUARD = 4
 LOCK_HOLD = 32
 RECORD_FRAMES = 8192
 WAIT_CHUNK = 1024
+FRAME_BLOCK = 1 << 16
 STAT_MASK = (1 << 48) - 1
 TABLE_REQUESTS = (TableWrite, TableRead, TableClear, TableVerify)
 EVENT_ORDER = {"verdict": 0, "decision": 1, "token": 2, "bank": 3, "status": 4, "log": 5, "snap": 6,
@@ -305,6 +306,10 @@ class CoreModel:
         for command in commands:
             if isinstance(command, Frame):
                 frames.append(command)
+                # long runs of traffic go in blocks to bound the arrays built from the frames
+                if len(frames) == FRAME_BLOCK:
+                    self._frames_of(frames)
+                    frames = []
                 continue
             if getattr(command, "upset", False) and command.table in self.tables.spare_tables():
                 self.upsets.append((self.cycle + len(frames), command))
@@ -326,8 +331,8 @@ class CoreModel:
             raise StimulusError("the core issues its own tokens")
         codes = np.array([frame.codes for frame in frames], dtype=np.int64)
         valid = np.array([frame.valid for frame in frames], dtype=bool)
-        overrange = np.array([[(int(frame.overrange) >> lane) & 1 for lane in range(lanes)]
-                              for frame in frames], dtype=bool).reshape(-1, lanes)
+        words = np.array([int(frame.overrange) for frame in frames], dtype=np.int64)
+        overrange = ((words[:, None] >> np.arange(lanes)) & 1).astype(bool)
         self.advance(codes, valid, overrange)
 
     def command(self, command):
@@ -545,22 +550,22 @@ class CoreModel:
         latest = np.searchsorted(positions, np.arange(count), side="right") - 1
         return np.where(latest[:, None] >= 0, runs[np.maximum(latest, 0)], self.run_count[None, :])
 
-    def _ingress_rows(self, first, count, codes, valid, overrange, counts):
-        # frames at the ingress output in cycles first .. first + count - 1
+    def _ingress_row(self, codes, valid, overrange, counts):
+        # the frame at the ingress output offset cycles after the first of codes, built on demand
         channels = self.generation.lane_channels(self.build)
-        rows = []
-        for offset in range(count):
-            driven = first + offset - INGRESS_LATENCY
-            position = driven - first
+        ingress = list(self.ingress)
+
+        def row(offset):
+            position = offset - INGRESS_LATENCY
             if position >= 0:
-                rows.append(dict(codes=codes[position], valid=bool(valid[position]),
-                                 overrange=None if overrange is None else overrange[position],
-                                 chan=channels,
-                                 count=None if counts is None else counts[position]))
-            else:
-                back = len(self.ingress) + position
-                rows.append(self.ingress[back] if back >= 0 else None)
-        return rows
+                return dict(codes=codes[position], valid=bool(valid[position]),
+                            overrange=None if overrange is None else overrange[position],
+                            chan=channels,
+                            count=None if counts is None else counts[position])
+            back = len(ingress) + position
+            return ingress[back] if back >= 0 else None
+
+        return row
 
     def _stuck_scan(self, first, codes, valid):
         counts = self._run_lengths(codes, valid)
@@ -573,7 +578,9 @@ class CoreModel:
             return step, counts
         excluded = self.excluded(self._mask_after_edges())
         channels = self.build.channels
-        for offset, row in enumerate(self._ingress_rows(first, step, codes, valid, None, counts)):
+        ingress_row = self._ingress_row(codes, valid, None, counts)
+        for offset in range(step):
+            row = ingress_row(offset)
             if row is None:
                 continue
             stuck = row["count"] >= threshold
@@ -654,7 +661,7 @@ class CoreModel:
         lanemap = tuple(self.generation.lanemap)
         excluded = self.mask
         frozen = self.faults.frozen
-        rows = self._ingress_rows(first, step, codes, valid, overrange, None)
+        ingress_row = self._ingress_row(codes, valid, overrange, None)
         offset = 0
         while offset < step:
             cycle = first + offset
@@ -664,7 +671,7 @@ class CoreModel:
                 if skipped:
                     offset += skipped
                     continue
-            row = rows[offset]
+            row = ingress_row(offset)
             if row is None:
                 frame = CodeFrame(False, np.zeros(build.lanes, np.int64), np.zeros(build.lanes, bool),
                                   np.asarray(self.generation.lane_channels(build)))
@@ -800,9 +807,9 @@ class CoreModel:
     def _taken(self, done):
         first = done["cycle"]
         if self.keep_output:
-            self.out_z.append(done["z"])
-            for overrange, parity in zip(done["overrange"], done["parity"]):
-                self.out_tuser.append(tuser_word(overrange, parity))
+            # the output is saturated to 16 bits, so it is kept as int16 to save memory on long runs
+            self.out_z.append(done["z"].astype(np.int16))
+            self.out_tuser.extend(tuser_words(done["overrange"], done["parity"]))
         if self.measuring:
             self._keep_history(done)
 
@@ -1389,14 +1396,15 @@ class CoreModel:
             return None
         count = len(self.frame_cycles)
         shown = np.array(self.frame_shown, dtype=bool)
-        z = np.concatenate(self.out_z) if self.out_z else np.zeros((0, self.build.lanes), np.int64)
+        z = np.concatenate(self.out_z) if self.out_z else np.zeros((0, self.build.lanes), np.int16)
         cycles = np.array(self.frame_cycles, dtype=np.int64)
         change_cycles = np.array([cycle for cycle, _ in self.ready_changes], dtype=np.int64)
         change_values = np.array([ready for _, ready in self.ready_changes], dtype=bool)
         ready = change_values[np.searchsorted(change_cycles, cycles + LATENCY, side="right") - 1]
         overrun = shown & ~ready
-        tuser = [word if shown[index] else 0 for index, word in enumerate(self.out_tuser[:count])]
-        data = np.where(shown[:, None], z[:count], 0)
+        tuser = [word if keep else 0 for word, keep in zip(self.out_tuser[:count], shown.tolist())]
+        data = np.zeros((len(shown), self.build.lanes), dtype=np.int64)
+        np.copyto(data, z[:count], where=shown[:, None])
         return Expected(valid=shown, tuser=tuser, data=data, overrun=overrun)
 
     def fifo(self):

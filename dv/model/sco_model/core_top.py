@@ -684,15 +684,28 @@ def status_word(core, cycle, first):
 def ingress_counters(build, commands, threshold):
     """Run lengths and over-range counts after the last frame, from the frames presented."""
     counters = IngressCounters(build, threshold)
+    frames = []
+
+    def flush():
+        if frames:
+            codes = np.array([frame.codes for frame in frames], dtype=np.int64)
+            words = np.array([int(frame.overrange) for frame in frames], dtype=np.int64)
+            counters.update_valid(codes, (words[:, None] >> np.arange(build.lanes)) & 1)
+            frames.clear()
+
     for command in commands:
         if isinstance(command, Reset):
+            flush()
             counters.reset()
         elif isinstance(command, OverrangeClear):
             # a clear in cycle c + 1 removes the frame of cycle c
+            flush()
             counters.clear_overrange()
         elif isinstance(command, Frame) and command.valid:
-            bits = (int(command.overrange) >> np.arange(build.lanes)) & 1
-            counters.update(True, command.codes, bits.astype(np.int64))
+            frames.append(command)
+            if len(frames) == 1 << 16:
+                flush()
+    flush()
     return counters
 
 

@@ -94,6 +94,18 @@ def tuser_word(overrange, parity_error):
     return word
 
 
+def tuser_words(overrange, parity_error):
+    """tuser_word of every row, as Python integers."""
+    overrange = np.asarray(overrange) != 0
+    parity_error = np.asarray(parity_error) != 0
+    bits = np.concatenate([overrange, parity_error], axis=1)
+    if bits.shape[1] > 64:
+        return [tuser_word(row, parity) for row, parity in zip(overrange, parity_error)]
+    weights = np.left_shift(np.uint64(1), np.arange(bits.shape[1], dtype=np.uint64))
+    words = np.bitwise_or.reduce(np.where(bits, weights, np.uint64(0)), axis=1)
+    return words.tolist()
+
+
 RUN_MAX = (1 << 16) - 1
 COUNT_MAX = (1 << 32) - 1
 
@@ -133,6 +145,24 @@ class IngressCounters:
             self.seen_valid = True
         self.previous = codes
         self.overrange_count = np.minimum(self.overrange_count + overrange_bits, self.COUNT_MAX)
+
+    def update_valid(self, codes, overrange_bits):
+        """The same as update for every row in turn, where every row is a valid frame."""
+        codes = np.asarray(codes, dtype=np.int64)
+        count = len(codes)
+        if not count:
+            return
+        repeat = codes == np.vstack([self.previous[None, :], codes[:-1]])
+        if not self.seen_valid:
+            repeat[0] = False
+            self.seen_valid = True
+        index = np.arange(count)[:, None]
+        last_break = np.where(repeat, -1, index).max(axis=0)
+        self.run_length = np.where(last_break >= 0, np.minimum(count - 1 - last_break, self.RUN_MAX),
+                                   np.minimum(self.run_length + count, self.RUN_MAX))
+        self.previous = codes[-1]
+        total = np.asarray(overrange_bits, dtype=np.int64).sum(axis=0)
+        self.overrange_count = np.minimum(self.overrange_count + total, self.COUNT_MAX)
 
     def clear_overrange(self):
         self.overrange_count[:] = 0

@@ -4,7 +4,7 @@ import numpy as np
 
 from .build import INGRESS_LATENCY, LATENCY
 from .datapath import (MASK_LEAD, RUN_MAX, IngressCounters, fine_samples, offset_gain, skew_correct,
-                       stuck_lanes, tuser_word)
+                       stuck_lanes, tuser_words)
 from .generation import GenerationSchedule, StimulusError
 from .regs import RegisterModel
 from .stimulus import (Apb, Comment, Expected, ExpectedCounters, Flip, Frame, Gen, OverrangeClear, Ready,
@@ -274,13 +274,10 @@ class Pipeline:
         shown = np.flatnonzero(out_valid)
         overrun[shown] = ~ready[shown + LATENCY]
 
-        tuser = []
-        for index, frame in enumerate(self.frames):
-            if out_valid[index]:
-                overrange = [(frame.overrange >> lane) & 1 for lane in range(lanes)]
-                tuser.append(tuser_word(overrange, parity_error[index]))
-            else:
-                tuser.append(0)
+        words = np.array([frame.overrange for frame in self.frames], dtype=np.int64).reshape(-1)
+        overrange = (words[:, None] >> np.arange(lanes)) & 1
+        tuser = [word if keep else 0
+                 for word, keep in zip(tuser_words(overrange, parity_error), out_valid.tolist())]
         data = np.where(out_valid[:, None], z, 0)
         self.y = y
         self.z = z

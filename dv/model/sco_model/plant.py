@@ -92,9 +92,10 @@ class Plant:
             lanemap = np.arange(build.channels)
         indices = first_sample + np.arange(count)
         channel_of = np.asarray(lanemap)[indices % build.channels]
+        positions = self._positions(channel_of, first_sample, count, lanemap)
         level = np.zeros(count)
         for channel in range(build.channels):
-            chosen = channel_of == channel
+            chosen = positions[channel]
             delay = self.skew[channel] * self.sample_rate
             analog = signal.sample(indices[chosen], delay, self.sample_rate)
             if channel in self.dead:
@@ -103,15 +104,34 @@ class Plant:
         if self.noise:
             level += self.noise * self.rng.normal(size=count)
 
-        codes = np.zeros(count, dtype=np.int64)
-        for channel in range(build.channels):
-            chosen = channel_of == channel
-            codes[chosen] = np.searchsorted(self.thresholds[channel], level[chosen], side="right")
+        if self.thresholds.strides[0] == 0:
+            # every channel has the same thresholds
+            codes = np.searchsorted(self.thresholds[0], level, side="right").astype(np.int64)
+            codes[(channel_of < 0) | (channel_of >= build.channels)] = 0
+        else:
+            codes = np.zeros(count, dtype=np.int64)
+            for channel in range(build.channels):
+                chosen = positions[channel]
+                codes[chosen] = np.searchsorted(self.thresholds[channel], level[chosen], side="right")
         overrange = (level >= mid - 0.5) | (level < -mid - 0.5)
         for channel, code in self.stuck.items():
-            codes[channel_of == channel] = code
-            overrange[channel_of == channel] = False
+            stuck = channel_of == channel
+            codes[stuck] = code
+            overrange[stuck] = False
         return codes, overrange
+
+    def _positions(self, channel_of, first_sample, count, lanemap):
+        # sample positions of each channel in ascending order, as a mask would select them
+        channels = self.build.channels
+        phases = np.asarray(lanemap)[(first_sample + np.arange(channels)) % channels]
+        positions = []
+        for channel in range(channels):
+            phase = np.flatnonzero(phases == channel)
+            if len(phase) == 1:
+                positions.append(np.arange(int(phase[0]), count, channels))
+            else:
+                positions.append(np.flatnonzero(channel_of == channel))
+        return positions
 
     def oracle(self):
         offset = np.round(self.offset * (1 << FRAC_BITS)).astype(np.int64)
