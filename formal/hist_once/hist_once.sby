@@ -4,7 +4,7 @@ mode prove
 depth 16
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL -DSCO_NUM_LANES=8 -DSCO_NUM_CHANNELS=4 -DSCO_CODE_WIDTH=4 -I. sco_pkg.sv sco_ram_1r1w.sv sco_hist_ram.sv sco_hist.sv sco_hist_once_harness.sv --top sco_hist_once_harness
