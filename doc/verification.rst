@@ -1598,8 +1598,11 @@ under the simulator on (16, 12), the mutant runs there first, because the
 simulator needs no build, and a failing check in that run kills it. Any other
 end of that run sends the mutant on to Verilator, whose verdict then stands.
 The unchanged design passes the same tests under both simulators before any
-verdict is reported. A mutant that goes to Verilator is built without
-coverage and with the C++ at ``-O0``, which takes about a third off its build
+verdict is reported. A test whose runs for the unchanged design all passed
+in the last ``make test``, with logs newer than every file of ``rtl/``,
+``dv/tb``, ``dv/tests``, the model and the test runner, keeps that verdict,
+and only the other tests run again for the unchanged design. A mutant that
+goes to Verilator is built without coverage and with the C++ at ``-O0``, which takes about a third off its build
 for a run that mostly ends early. Its testbench writes its log a line at a
 time, so that the first failing check shows while the run goes on. A mutant that survives gets a new test, or is shown equivalent
 with eqy or mcy. At most two may be waived, each with its reason in the

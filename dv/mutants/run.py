@@ -81,6 +81,43 @@ def simulated_tests():
         spec, [t["name"] for t in spec["test"]], simulators=("sim",), builds="16,12", one_seed=True)}
 
 
+# what a run of make test reads, so that its verdict stands only for the same sources
+SOURCES = ["rtl", "dv/tb", "dv/tests", "dv/model/sco_model", "dv/run_tests.py", "tools/tools.mk"]
+
+
+def newest_source():
+    newest = 0.0
+    for name in SOURCES:
+        path = ROOT / name
+        for item in ([path] if path.is_file() else path.rglob("*")):
+            if item.is_file():
+                newest = max(newest, item.stat().st_mtime)
+    return newest
+
+
+# The reference repeats runs of make test. A test whose reference runs all passed in the last
+# make test, with logs newer than every source, keeps that verdict and is not run again.
+def passed_in_make_test(names):
+    build = run_tests.BUILD
+    times = build / "times.tsv"
+    if not times.exists():
+        return set()
+    lines = [line.split("\t") for line in times.read_text().splitlines() if line]
+    status = {row["log"]: row["status"] for row in (dict(zip(lines[0], f)) for f in lines[1:])}
+    newest = newest_source()
+    spec = tomllib.loads((ROOT / "dv/tests/tests.toml").read_text())
+    runs = run_tests.job_list(spec, names, simulators=("verilator", "sim"), builds="16,12",
+                              one_seed=True)
+    failed = set()
+    for test, build_pair, simulator, seed in runs:
+        label = run_tests.run_label(test, build_pair, simulator, seed)
+        log = build / label
+        if (status.get(label) != "0" or not log.exists() or log.stat().st_mtime <= newest
+                or not run_tests.judge(log)[0]):
+            failed.add(test["name"])
+    return {test["name"] for test, _, _, _ in runs} - failed
+
+
 def failing_check(build):
     logs = sorted((build / "logs").glob("*.log"))
     return any(CHECK.search(log.read_text(errors="replace")) for log in logs)
@@ -133,9 +170,19 @@ def main():
     # A kill means something only where the design as written passes the same tests. The
     # reference runs beside the mutants and its verdict is checked before theirs is reported.
     names = sorted({r["test"] for r in rows})
+    reused = passed_in_make_test(names)
+    print(f"reference: {len(reused)} of {len(names)} tests passed in make test on the same sources",
+          flush=True)
     seconds = test_seconds()
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
-        reference = pool.submit(test, ROOT, WORK / "reference", names, 2, False, "verilator,sim")
+    # A mutant mostly keeps one processor busy (a simulator run, or a build whose C++ is one
+    # large file), so two run side by side even on two processors.
+    with concurrent.futures.ThreadPoolExecutor(max(2, args.jobs // 2)) as pool:
+        rerun = [name for name in names if name not in reused]
+        if rerun:
+            reference = pool.submit(test, ROOT, WORK / "reference", rerun, 2, False, "verilator,sim")
+        else:
+            reference = concurrent.futures.Future()
+            reference.set_result(subprocess.CompletedProcess([], 0, "", ""))
         simulated = frozenset(simulated_tests())
         order = sorted(rows, key=lambda row: -seconds.get(row["test"], 0.0))
         futures = {row["id"]: pool.submit(run, row, simulated) for row in order}
