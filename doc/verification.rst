@@ -1781,6 +1781,50 @@ before correction, and its measurement also checks that at least 90% of
 each channel's codes have 64 counts or more in the first 2^18 samples of the
 traffic, and that none of these samples is at a rail code or over range.
 
+Targets in ``make test``
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The target runs above are long and run outside CI. Each target also has one
+test in ``make test`` whose check compares with the target's own limit, so
+that a change that breaks the target fails CI. The spur and DNL limits are
+applied by ``dv/tests/measure.py`` to the capture of a test marked
+``measure``, and the latency by the stream checker of ``dv/tb/sco_tb_pkg.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 44 20
+
+   * - Target
+     - Test
+     - Check
+     - Limit
+   * - 1, spurs
+     - ``case3_alias_w12``, (16, 12), W = 12
+     - worst interleaving spur of each of the 16 records of a −1 dBFS tone at
+       800.012256 MHz, after 16 windows on the multitone
+     - below −70 dBFS
+   * - 2, convergence
+     - ``target_convergence_short``, (16, 12), W = 12
+     - worst interleaving spur of the records of −1 dBFS tones at 1013, 237
+       and 1787 MHz, taken after 12, 14 and 16 windows of adaptation from
+       reset coefficients
+     - below −70 dBFS within 16 windows
+   * - 3, latency
+     - ``target_latency``, (16, 12), W = 10
+     - every output frame against the model's frame, in the cycle
+       ``DATAPATH_LATENCY`` after its input, through the events of the
+       latency target
+     - 29 cycles
+   * - 4, DNL
+     - ``target_dnl_short``, (4, 10), W = 14
+     - residual DNL of each channel once its table from a run of 2^18
+       samples has been committed and confirmed
+     - below 0.1 LSB RMS
+
+Note that ``target_convergence_short`` counts windows, not cycles, and its
+windows are 2^12 frames long. The convergence time in cycles is judged only
+by the long runs.
+
 Gate level and reset from X
 ---------------------------
 
