@@ -111,8 +111,9 @@ with its fix and the test or run that covers it.
      - The histogram unit has one RAM per lane of the selected channel (P in
        all) plus the ensemble RAM, and the run length is counted in samples
        per channel.
-     - target_dnl on the (4,10) build (a long run), and target_dnl_wide and
-       target_dnl_triangle with traffic over nearly every code
+     - target_dnl_short, the same case on the (4, 10) build at W = 14, and
+       the long runs target_dnl, target_dnl_wide and target_dnl_triangle, the
+       last two with traffic over nearly every code
    * - DR-8
      - Software disables adaptation while the table program has written half
        of the spare, preloads part of it and enables adaptation again. The
