@@ -145,7 +145,9 @@ with its fix and the test or run that covers it.
      - A table becomes eligible a fixed number of periods after its run,
        which covers the worst-case program and verify pass. An assertion
        checks that both have finished by then.
-     - table_eligibility, bit-exact across several table swaps
+     - table_eligibility, bit-exact across several table swaps, and
+       table_eligibility_w14 (a long run), two table swaps at W = 14 with the
+       coefficient loop running, on the core and at the top level
    * - DR-11
      - A period is S + transit + G + 2^16 cycles. With S = 8192, sixteen
        periods take longer than the 16 × 2^16 cycles of the convergence

@@ -352,12 +352,10 @@ Verification and implementation notes:
   `case3_alias`, and `stats_dr1` at W = 18 on the six builds (about
   1.6 million checks each). Not run on this version, for lack of time: the
   long top-level twins and the `_all` unit runs. `case4_gaussian` passes
-  (10,033,307 checks). `table_eligibility_w14` fails on this version: the
-  model's scenario check counts no table swap where it expects at least two.
-  The table program has been 6 cycles a code pair longer since its trend
-  removal, and whether the scenario or the design must change was not found;
-  it and its top-level twin are listed known issues. `case4_gaussian_spurs` was not run on
-  this version, and its −45.4 dBFS above is from the previous one.
+  (10,033,307 checks). `table_eligibility_w14` passes on this version with
+  two table swaps (3,571,094 checks), and so does its top-level twin
+  (3,782,813 checks). `case4_gaussian_spurs` was not run on this version,
+  and its −45.4 dBFS above is from the previous one.
 - Before buffering, the netlist of `make synth` still has 1139 endpoints
   below zero (worst −313 ps): the Booth select nets inside the statistics'
   slope multiplier, the solver sequencer into the statistics' read port
