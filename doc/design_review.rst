@@ -2,7 +2,11 @@ Design review
 =============
 
 Each row is a fault that was shown with a concrete case before design work,
-with its fix and the test or run that covers it.
+with its fix and the tests that cover it. A test marked long in
+``dv/tests/tests.toml`` runs in ``make test-long`` and is named as covering a
+row only where it passed on this version. Every other test named runs in
+``make test``. Where a long run that bears on a row failed or was not run on
+this version, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -23,9 +27,11 @@ with its fix and the test or run that covers it.
        (P, W), before it is accumulated. The shift is chosen so that no
        in-band signal up to full scale saturates any of the seven sums in any
        build or at any W.
-     - stats_dr1_w16, this case on the (4, 10) build, and stats_dr1 (a long
-       run), a −1 dBFS and a full-scale tone at 100 MHz at W = 18 on every
-       build, every snapshot sum bit-exact with the model
+     - stats_dr1_w16, this case on the (4, 10) build, every snapshot sum
+       bit-exact with the model. top_stats_dr1 (a long run), a −1 dBFS and a
+       full-scale tone at 100 MHz at W = 18 on every build at the top level,
+       bit-exact with the model. The same scenario on the core (stats_dr1) was
+       not run on this version.
    * - DR-2
      - After convergence, a tone at 801 MHz appears at 1 MHz in every
        sub-ADC. A window spans only 163.84 cycles of that beat, so the slot
@@ -41,14 +47,13 @@ with its fix and the test or run that covers it.
        it holds for that window. The target runs include every k·fs/(2M) and
        the frequencies 1 MHz on either side, after convergence on a
        multitone.
-     - target_spur_a and target_spur_alias (long runs), tones from 100 to
-       900 MHz with 399, 401, 799 and 801 MHz, and every k·fs/(2M) and
-       k·fs/M in the band with 1 MHz on either side, after convergence on a
-       multitone, no spur above −77.8 dBFS; stats_variation and
-       stats_variation_excluded. target_spur_b (1000 to 1800 MHz, with 1199,
-       1200, 1201, 1599, 1600 and 1601 MHz), no spur above −87.9 dBFS.
-       case3_alias (a tone at 800.012256 MHz, ``make test-long``) stays below
-       −79.1 dBFS in all 16 periods
+     - target_spur_a and target_spur_b (long runs), tones from 100 MHz to 1.8
+       GHz with every k·fs/(2M) and k·fs/M in the band and 1 MHz on either
+       side, after convergence on a multitone, no spur above −87.06 dBFS, and
+       stats_variation and stats_variation_excluded. target_spur_alias, the
+       same frequencies with every plant error at a corner of its range, was
+       not run on this version. Its top-level twin, which takes no spur
+       measurement, passed bit for bit with the model.
    * - DR-3
      - A table swap of channel 3 waits for its check while windows are
        invalid. Meanwhile the table program of channel 4, or an APB preload
@@ -111,9 +116,11 @@ with its fix and the test or run that covers it.
      - The histogram unit has one RAM per lane of the selected channel (P in
        all) plus the ensemble RAM, and the run length is counted in samples
        per channel.
-     - target_dnl_short, the same case on the (4, 10) build at W = 14, and
-       the long runs target_dnl, target_dnl_wide and target_dnl_triangle, the
-       last two with traffic over nearly every code
+     - target_dnl_short, the same case on the (4, 10) build at W = 14. The long
+       runs target_dnl, target_dnl_wide and target_dnl_triangle, the last two
+       with traffic over nearly every code, were not run on this version. The
+       top-level twins of target_dnl and target_dnl_triangle, which take no DNL
+       measurement, passed bit for bit with the model.
    * - DR-8
      - Software disables adaptation while the table program has written half
        of the spare, preloads part of it and enables adaptation again. The
@@ -155,11 +162,11 @@ with its fix and the test or run that covers it.
      - medium
      - S is at most 4096, so fifteen periods fit, and convergence is counted
        in cycles from the first valid frame.
-     - target_convergence_short (W = 12), and target_convergence_237,
-       target_convergence_1013 and target_convergence_1787 (long runs at
-       W = 16, converged by 204,800 cycles), and target_convergence_corners
-       and target_convergence_skew_pattern under the multitone (converged by
-       417,966 cycles)
+     - target_convergence_short (W = 12). The long runs at W = 16 that measure
+       the convergence time, target_convergence_237, _1013 and _1787 under a
+       tone and target_convergence_corners and _skew_pattern under the
+       multitone, were not run on this version. Their top-level twins, which
+       take no spur measurement, passed bit for bit with the model.
    * - DR-12
      - When a token passes, output samples on both sides of the frame
        boundary read differentiator neighbors corrected by the other
@@ -192,8 +199,9 @@ with its fix and the test or run that covers it.
      - One noise variance serves every slot. It is the AR(2) prediction
        error of the lags averaged over the included slots, floored at the
        quantization noise q²/12 and capped at ``NOISE_CAP``.
-     - case1_link, the widened interval read as wide; case1_broadband (a long
-       run)
+     - case1_link, the widened interval read as wide, and case1_broadband at
+       the top level (top_case1_broadband, a long run). case1_broadband on the
+       core was not run on this version.
    * - DR-15
      - A −1 dBFS tone at 400 MHz + 20 Hz. The slot that samples near the
        zero crossings has 38.5 dB less power than the largest and passes as
@@ -206,8 +214,9 @@ with its fix and the test or run that covers it.
        Otherwise the window is invalid (``LOG_WINDOW_SPREAD``) and the mask
        is unchanged. Under this tone the other slots' powers differ by a
        factor of 29.
-     - case2_tone400 (a long run) and dead_tone400; dead_exclusion for the
-       exclusion itself
+     - case2_tone400 at the top level (top_case2_tone400, a long run) and
+       dead_tone400, and dead_exclusion for the exclusion itself. case2_tone400
+       on the core was not run on this version.
    * - DR-16
      - A −1 dBFS tone at 800.012256 MHz beats 1.004 times in each half
        window. The two halves agree within 0.18 LSB on a false offset
@@ -221,8 +230,9 @@ with its fix and the test or run that covers it.
        half-window estimate (``HALF_K``). A −1 dBFS tone swept within ±3 MHz
        of 400, 800, 1200 and 1600 MHz passes only updates that leave spurs
        below −78 dBFS.
-     - case3_alias (a long run), no spur above −79.1 dBFS over its 16
-       periods, and case3_alias_w12 at W = 12, no spur above −87.7 dBFS
+     - case3_alias_w12 at W = 12, no spur above −87.7 dBFS over its 16 periods.
+       case3_alias at W = 16 was not run on this version. Its top-level twin,
+       which takes no spur measurement, passed bit for bit with the model.
    * - DR-17
      - Gaussian traffic of 512 LSB RMS from 108 MHz to 1794 MHz at W = 16
        leaves 1.6 LSB RMS of random error in the tapered slot means. With a
@@ -233,11 +243,12 @@ with its fix and the test or run that covers it.
        ``MU_SHIFT_MAX``), where n counts its confirmed solver commits and
        restarts from zero when adaptation starts. At a step of 1/16 the
        error settles at 0.29 LSB RMS and the spurs near −76 dBFS.
-     - Not covered. case4_gaussian (a long run) checks this traffic bit for
-       bit against the model. Its spur check
-       (case4_gaussian_spurs) is a listed known issue, because the band noise
-       of the scenario repeats every 2^17 samples and the model's run shows
-       −45.4 dBFS after the last Gaussian window
+     - Not covered. case4_gaussian_spurs (a long run and a listed known issue)
+       runs this traffic bit for bit with the model and shows −45.99 dBFS after
+       the last Gaussian window on this version, because the band noise of the
+       scenario repeats every 2^17 samples. top_case4_gaussian (a long run)
+       matches the model bit for bit on the same traffic at the top level, and
+       case4_gaussian on the core was not run on this version.
    * - DR-18
      - Channel 5 is stuck and excluded between channel 4 at +4 ps and
        channel 6 at −4 ps. Forcing the remaining gaps to zero mean spreads
@@ -249,8 +260,9 @@ with its fix and the test or run that covers it.
        from its left to its right neighbor, measured from the lag-2 energy,
        normalized by the other lag-2 energies and counted as two intervals
        in the zero-mean step. The same case then converges to 0.02 ps RMS.
-     - case6_stuck (a long run); test_double_link_through_datapath_correction
-       in the model's tests
+     - case6_stuck at the top level (top_case6_stuck, a long run), and
+       test_double_link_through_datapath_correction in the model's tests.
+       case6_stuck on the core was not run on this version.
    * - DR-19
      - Channel 9 goes dead under the multitone of the targets (eight tones
        from 137 MHz to 1663 MHz) at the reset ``OOB_RATIO``. The pairs and
@@ -265,8 +277,9 @@ with its fix and the test or run that covers it.
        slots whose sums touch one, and clipping is counted over the slots
        that remain. The exclusion comes within two verdicts of the death.
      - dead_broadband (from power-up), dead_broadband_converged (after
-       convergence), dead_with_interferer, case2_tone400 (a long run) and
-       their top-level twins
+       convergence) and dead_with_interferer with their top-level twins, and
+       case2_tone400 at the top level (top_case2_tone400, a long run).
+       case2_tone400 on the core was not run on this version.
    * - DR-20
      - After convergence channel 5 dies between channels 4 and 6, both at
        +4 ps with the others at −4 ps. Until it is excluded its samples are
