@@ -37,7 +37,10 @@ is built and runs at `sco_top` (below). Targets 2, 3 and 4 are met on the
 RTL over their whole stated range, and target 1 on the RTL for −1 dBFS tones
 from 100 MHz to 1.8 GHz, at every k·fs/(2M) and k·fs/M with 1 MHz either
 side, under the fixed skew pattern and in the 8-way and 4-way builds
-(Measured results, each with its make target). Coverage, the seven proofs
+(Measured results, each with its make target). On this version the target 1
+runs from 100 MHz to 1.8 GHz were repeated and pass, and of the other long
+target runs only the top-level twins, which measure no spurs or DNL, were
+run (Long runs). Coverage, the seven proofs
 and the 30 mutants run in CI. Listed as misses after two attempts, each with
 its best figure (Known issues): target 1 under broadband traffic, which is
 limited by estimation noise; the equivalence proof of the whole reduced
@@ -194,30 +197,32 @@ Synthesis figures are the synthesis tool's estimate of layout at the ASAP7
 slow corner (RVT) for a 2.5 ns clock. Spur figures follow
 `doc/verification.rst` ("Spurs"): the converter's common offset, which the
 block never changes, is removed from each record before the window, so the
-0 Hz bin of a tone on k·fs/M holds only its interleaving image.
+0 Hz bin of a tone on k·fs/M holds only its interleaving image. A figure of
+`make test-long` marked as an earlier run was measured before the long runs
+of this version and was not repeated in them (Long runs).
 
 | Figure | Value | Measured by |
 |---|---|---|
 | input-to-output latency | 29 cycles, constant through solver commits, confirmations, rollbacks, software commits, retires, bypass, lane map changes, gaps, parity errors, an overrun, freeze and resets | `make test` (`target_latency`, and every testbench checks each frame at 29 cycles) |
 | bit-exactness against the model | every output frame, token, decision, verdict, log entry and snapshot read equal on every scenario | `make test`, `make test-long` |
-| target 1 on the RTL, 100 to 900 MHz: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running | worst interleaving spur −87.1 dBFS (100 MHz, image at 900 MHz); the 800 MHz records −90.4 to −90.8 dBFS over the 52 records | `make test-long` (`target_spur_a`) |
-| target 1 on the RTL, 1000 MHz to 1.8 GHz, the same way, with 1199, 1200, 1201, 1599, 1600 and 1601 MHz | worst interleaving spur −87.9 dBFS over the 52 records; at exactly 1600 MHz −89.5 to −90.0 dBFS | `make test-long` (`target_spur_b`) |
-| target 1 on the RTL at every k·fs/(2M) and k·fs/M in the band (400, 800, 1200 and 1600 MHz) and 1 MHz either side, plant errors at the corners of their ranges with alternating signs | worst interleaving spur −77.75 dBFS over the 48 records | `make test-long` (`target_spur_alias`) |
-| target 1 on the RTL, skews +4, 0, −4, 0 ps repeated over the 16 channels, with the loop | worst −70.14 dBFS at 1.8 GHz and −71.37 dBFS at 100 MHz, both met (0.14 dB margin at 1.8 GHz) | `make test-long` (`target_spur_skew_pattern`) |
-| target 1 on the RTL in the (8, 12) and (4, 12) builds at 100, 950 and 1800 MHz, with the loop | worst −74.25 and −73.64 dBFS | `make test-long` (`target_spur_8way`, `target_spur_4way`) |
-| DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −79.1 dBFS over the 16 records, no bad commit | `make test-long` (`case3_alias`) |
+| target 1 on the RTL, 100 to 900 MHz: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running | worst interleaving spur −87.06 dBFS over the 52 records (100 MHz, image at 900 MHz), the 800 MHz records −90.39 to −90.76 dBFS, on this version | `make test-long` (`target_spur_a`) |
+| target 1 on the RTL, 1000 MHz to 1.8 GHz, the same way, with 1199, 1200, 1201, 1599, 1600 and 1601 MHz | worst interleaving spur −87.85 dBFS over the 52 records (1800 MHz), at exactly 1600 MHz −89.51 to −89.96 dBFS, on this version | `make test-long` (`target_spur_b`) |
+| target 1 on the RTL at every k·fs/(2M) and k·fs/M in the band (400, 800, 1200 and 1600 MHz) and 1 MHz either side, plant errors at the corners of their ranges with alternating signs | worst interleaving spur −77.75 dBFS over the 48 records | `make test-long` (`target_spur_alias`), an earlier run |
+| target 1 on the RTL, skews +4, 0, −4, 0 ps repeated over the 16 channels, with the loop | worst −70.14 dBFS at 1.8 GHz and −71.37 dBFS at 100 MHz, both met (0.14 dB margin at 1.8 GHz) | `make test-long` (`target_spur_skew_pattern`), an earlier run |
+| target 1 on the RTL in the (8, 12) and (4, 12) builds at 100, 950 and 1800 MHz, with the loop | worst −74.25 and −73.64 dBFS | `make test-long` (`target_spur_8way`, `target_spur_4way`), an earlier run |
+| DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −79.1 dBFS over the 16 records, no bad commit | `make test-long` (`case3_alias`), an earlier run |
 | the same alias case at W = 12 | worst interleaving spur −87.7 dBFS, no bad commit | `make test` (`case3_alias_w12`) |
-| target 2 on the RTL, W = 16, default coefficients, random plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; nothing excluded | `make test-long` (`target_convergence_237`, `_1013`, `_1787`) |
-| target 2 on the RTL under the eight-tone multitone, with the active coefficients applied at every decision point to 26 tones of −1 dBFS from 100 MHz to 1.8 GHz, five plant seeds and the two fixed patterns | converged from the first valid frame at 139,322 cycles (seed 1), 208,983 cycles (seeds 2 to 5), 139,322 cycles (every error at a corner, alternating signs) and 417,966 cycles (skews +4, 0, −4, 0 ps, where 1.8 GHz comes last), against 1,048,576; worst spur over the sweep points from then on −72.3 to −75.5 dBFS, and −70.13 dBFS for the skew pattern | `make test-long` (`target_convergence_multitone_1` to `_5`, `_corners`, `_skew_pattern`) |
-| target 4 on the RTL, (4, 10) build, −13 dBFS multitone off the 1 MHz grid, plant code levels with 0.35 LSB RMS of DNL, one table per channel from a run of 2^18 samples, measured on the output with offset, gain and skew bypassed | residual DNL 0.060, 0.055, 0.055 and 0.059 LSB RMS for channels 0 to 3 (0.35 before correction), over the 376 to 388 codes the traffic excites, against 0.1 | `make test-long` (`target_dnl`) |
-| target 4 on the RTL, triangle-wave multitone at 0.97 of full scale and `DISTINCT_MIN` at reset | residual DNL 0.081, 0.089, 0.091 and 0.083 LSB RMS over 943, 927, 913 and 943 of 1024 codes with at least 64 counts (89.2% to 92.1%) | `make test-long` (`target_dnl_wide`) |
-| target 4 on the RTL, traffic that excites nearly every code, `DISTINCT_MIN` at reset, plant DNL 0.32 LSB RMS | residual DNL 0.078, 0.085, 0.087 and 0.081 LSB RMS over 96.8%, 94.6%, 93.3% and 96.2% of the codes with at least 64 counts, no sample at a rail or over range | `make test-long` (`target_dnl_triangle`) |
+| target 2 on the RTL, W = 16, default coefficients, random plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; nothing excluded | `make test-long` (`target_convergence_237`, `_1013`, `_1787`), an earlier run |
+| target 2 on the RTL under the eight-tone multitone, with the active coefficients applied at every decision point to 26 tones of −1 dBFS from 100 MHz to 1.8 GHz, five plant seeds and the two fixed patterns | converged from the first valid frame at 139,322 cycles (seed 1), 208,983 cycles (seeds 2 to 5), 139,322 cycles (every error at a corner, alternating signs) and 417,966 cycles (skews +4, 0, −4, 0 ps, where 1.8 GHz comes last), against 1,048,576; worst spur over the sweep points from then on −72.3 to −75.5 dBFS, and −70.13 dBFS for the skew pattern | `make test-long` (`target_convergence_multitone_1` to `_5`, `_corners`, `_skew_pattern`), an earlier run |
+| target 4 on the RTL, (4, 10) build, −13 dBFS multitone off the 1 MHz grid, plant code levels with 0.35 LSB RMS of DNL, one table per channel from a run of 2^18 samples, measured on the output with offset, gain and skew bypassed | residual DNL 0.060, 0.055, 0.055 and 0.059 LSB RMS for channels 0 to 3 (0.35 before correction), over the 376 to 388 codes the traffic excites, against 0.1 | `make test-long` (`target_dnl`), an earlier run |
+| target 4 on the RTL, triangle-wave multitone at 0.97 of full scale and `DISTINCT_MIN` at reset | residual DNL 0.081, 0.089, 0.091 and 0.083 LSB RMS over 943, 927, 913 and 943 of 1024 codes with at least 64 counts (89.2% to 92.1%) | `make test-long` (`target_dnl_wide`), an earlier run |
+| target 4 on the RTL, traffic that excites nearly every code, `DISTINCT_MIN` at reset, plant DNL 0.32 LSB RMS | residual DNL 0.078, 0.085, 0.087 and 0.081 LSB RMS over 96.8%, 94.6%, 93.3% and 96.2% of the codes with at least 64 counts, no sample at a rail or over range | `make test-long` (`target_dnl_triangle`), an earlier run |
 | target 4 on the RTL at W = 14, −13 dBFS multitone | residual DNL 0.061, 0.058, 0.052 and 0.065 LSB RMS | `make test` (`target_dnl_short`) |
 | convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −81.6 dBFS, at 1787 MHz) | `make test` (`target_convergence_short`) |
 | targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M), measured through the coefficients and the tables the loop has committed | target 2 met from the first window in every run; worst spur after 16 windows −81.8, −85.3 and −81.7 dBFS on seeds 1 to 3 at (16, 12), −78.8 dBFS at (8, 12) and −75.3 dBFS at (4, 12), table swaps included | `make model-targets` |
-| table swaps in the (4, 12) build under the closed loop of `make model-targets`, spur sweep of eleven −1 dBFS tones at every decision point | worst −74.8 dBFS over the 165 records after the first 11 (the loop's first windows), table swaps included; the table program before its trend removal failed this test at −62.7 dBFS from window 9 | `make test-long` (`table_swap_tone`) |
+| table swaps in the (4, 12) build under the closed loop of `make model-targets`, spur sweep of eleven −1 dBFS tones at every decision point | worst −74.8 dBFS over the 165 records after the first 11 (the loop's first windows), table swaps included; the table program before its trend removal failed this test at −62.7 dBFS from window 9 | `make test-long` (`table_swap_tone`), an earlier run |
 | interferers above fs/6 (fs/4, 6.35 GHz, 4800.02 MHz) with one channel stuck, one dead, or two excluded, then an in-band tone, in the 4-, 8- and 16-way builds | nothing commits while an interferer is present; afterwards the worst spur is −95.5, −93.7 and −92.1 dBFS (stuck), −88.4, −86.6 and −90.7 dBFS (dead) and −81.0, −81.3 and −81.1 dBFS (pair) in the 4-, 8- and 16-way builds | `make test` (`interferer_stuck_bands`, `interferer_dead_bands`, `interferer_pair_bands` and their top-level twins) |
-| dead channel under the eight-tone multitone at the reset configuration, from power-up and after convergence (also 1000 LSB above mid-scale); with an interferer above fs/6; under a −1 dBFS tone at 400 MHz + 20 Hz | excluded within the bound of `doc/health.rst`; nothing excluded while the interferer is present or under the 400 MHz tone; every target scenario fails on any exclusion | `make test` (`dead_broadband`, `dead_broadband_converged`, `dead_with_interferer`, `dead_tone400` and their top-level twins), `make test-long` (`case2_tone400`, 8,988,092 checks) |
+| dead channel under the eight-tone multitone at the reset configuration, from power-up and after convergence (also 1000 LSB above mid-scale); with an interferer above fs/6; under a −1 dBFS tone at 400 MHz + 20 Hz | excluded within the bound of `doc/health.rst`; nothing excluded while the interferer is present or under the 400 MHz tone; every target scenario fails on any exclusion | `make test` (`dead_broadband`, `dead_broadband_converged`, `dead_with_interferer`, `dead_tone400` and their top-level twins), `make test-long` (`top_case2_tone400`, 8,990,792 checks on this version) |
 | mutants (30 rows, one line each, drawn with `shuf`, in the datapath, statistics, histogram, solver, coefficient, health, register and table loop units) | 30 killed by a failing check (28 under the simulator, 2 under Verilator), none waived, none survived | `make mutants` |
 | line, branch and cover point coverage of the RTL over the Verilator runs of `make test` | lines 907 of 908 (99.9%), branches 1096 of 1104 (99.3%) against 90%; 153 of 153 cover properties hit and 4 excluded with their reasons; 28 of 28 plan cover points hit | `make coverage` |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
@@ -238,6 +243,97 @@ block never changes, is removed from each record before the window, so the
 | interleaving spurs with exact coefficients and no loop, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −70.1 dBFS (M = 16 and 8), −68.8 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
 | `.ci/run` on a clean clone | at the version before the spur measurement's common offset removal: 63 min 14 s on eight cores shared with the long runs and the layout, 190 processor-minutes; lint 12 of 12, model tests 451 passed (4 skipped on purpose, 2 expected failures), 413 testbench runs passed and 0 failed (4 runs of listed known issues), elab 6 of 6, formal 7 of 7, mutants 30 of 30. Coverage failed on one exclusion whose line the solver's timing change had moved; the corrected exclusion passes on that run's data (200 passed, 0 failed). The spur tests of `make test` and the model tests were rerun on the final version and pass | `.ci/run` |
 
+### Long runs
+
+The 64 tests marked long in `dv/tests/tests.toml` run in `make test-long`,
+and so do the 10 tests that `make test` runs at a shortened window, at their
+scenarios' own window under the suffix `_full`. On this version each was
+started once in a process of its own, for about two and a half hours on a
+machine shared with other work, and most core-level target runs were queued
+last. A test that had not ended when the table below was written is listed
+as not run. A
+`top_` test runs the scenario of the row above it at `sco_top` under the
+simulator, with every core input written through the APB. Every run is
+compared bit for bit with the model, and the checks counted are those of the
+testbench. Spurs and DNL are measured on the core-level runs only.
+
+| Test | Builds | What it checks | Result on this version | Measured by |
+|---|---|---|---|---|
+| `target_spur_a` | (16, 12) | target 1: convergence on the multitone, then −1 dBFS tones from 100 to 900 MHz with 399, 401, 799 and 801 MHz, four periods each, every interleaving spur below −70 dBFS | passed, 14,213,759 checks, worst interleaving spur −87.06 dBFS (100 MHz, image at 900 MHz) | `make test-long` |
+| `top_target_spur_a` | (16, 12) | the scenario above at `sco_top` | passed, 14,216,459 checks | `make test-long` |
+| `target_spur_b` | (16, 12) | target 1 in the same way from 1000 to 1800 MHz with 1199, 1201, 1599 and 1601 MHz | passed, 14,213,753 checks, worst interleaving spur −87.85 dBFS (1800 MHz, image at 5400 MHz) | `make test-long` |
+| `top_target_spur_b` | (16, 12) | the scenario above at `sco_top` | passed, 14,216,453 checks | `make test-long` |
+| `target_spur_alias` | (16, 12) | target 1 at every k·fs/(2M) and k·fs/M in the band and 1 MHz either side, every plant error at a corner of its range | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_spur_alias` | (16, 12) | the scenario above at `sco_top` | passed, 13,380,305 checks | `make test-long` |
+| `target_spur_skew_pattern` | (16, 12) | target 1 at 1.8 GHz and 100 MHz with skews of +4, 0, −4 and 0 ps repeated | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_spur_skew_pattern` | (16, 12) | the scenario above at `sco_top` | passed, 5,019,464 checks | `make test-long` |
+| `target_spur_8way` | (8, 12) | target 1 at 100, 950 and 1800 MHz in the 8-way build | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_spur_8way` | (8, 12) | the scenario above at `sco_top` | passed, 5,854,424 checks | `make test-long` |
+| `target_spur_4way` | (4, 12) | target 1 at 100, 950 and 1800 MHz in the 4-way build | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_spur_4way` | (4, 12) | the scenario above at `sco_top` | passed, 5,853,867 checks | `make test-long` |
+| `target_convergence_237` | (16, 12) | target 2 from reset under a −1 dBFS tone at 237 MHz, every record after the first 16 windows below −70 dBFS | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_convergence_237` | (16, 12) | the scenario above at `sco_top` | passed, 3,935,769 checks | `make test-long` |
+| `target_convergence_1013` | (16, 12) | the same at 1013 MHz | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_convergence_1013` | (16, 12) | the scenario above at `sco_top` | passed, 3,935,766 checks | `make test-long` |
+| `target_convergence_1787` | (16, 12) | the same at 1787 MHz | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_convergence_1787` | (16, 12) | the scenario above at `sco_top` | passed, 3,935,783 checks | `make test-long` |
+| `target_convergence_multitone_1` | (16, 12) | target 2 under the multitone, plant seed 1, convergence time against 1,048,576 cycles | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_convergence_multitone_1` | (16, 12) | the scenario above at `sco_top` | passed, 4,183,347 checks | `make test-long` |
+| `target_convergence_multitone_2` | (16, 12) | the same, plant seed 2 | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_convergence_multitone_2` | (16, 12) | the scenario above at `sco_top` | passed, 4,183,361 checks | `make test-long` |
+| `target_convergence_multitone_3` | (16, 12) | the same, plant seed 3 | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_convergence_multitone_3` | (16, 12) | the scenario above at `sco_top` | passed, 4,183,364 checks | `make test-long` |
+| `target_convergence_multitone_4` | (16, 12) | the same, plant seed 4 | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_convergence_multitone_4` | (16, 12) | the scenario above at `sco_top` | passed, 4,183,362 checks | `make test-long` |
+| `target_convergence_multitone_5` | (16, 12) | the same, plant seed 5 | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_convergence_multitone_5` | (16, 12) | the scenario above at `sco_top` | passed, 4,183,366 checks | `make test-long` |
+| `target_convergence_skew_pattern` | (16, 12) | the same, skews of +4, 0, −4 and 0 ps repeated | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_convergence_skew_pattern` | (16, 12) | the scenario above at `sco_top` | passed, 4,183,360 checks | `make test-long` |
+| `target_convergence_corners` | (16, 12) | the same, every plant error at a corner of its range | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_convergence_corners` | (16, 12) | the scenario above at `sco_top` | passed, 4,183,336 checks | `make test-long` |
+| `target_dnl` | (4, 10) | target 4: residual DNL of each channel below 0.1 LSB RMS after its table from a run of 2^18 samples | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_dnl` | (4, 10) | the scenario above at `sco_top` | passed, 3,767,679 checks | `make test-long` |
+| `target_dnl_wide` | (4, 10) | target 4 on a triangle-wave multitone with `DISTINCT_MIN` at reset | not run on this version, still queued when the table was written | `make test-long` |
+| `target_dnl_triangle` | (4, 10) | target 4 on traffic that excites nearly every code, with at least 90% of each channel's codes at 64 counts | not run on this version, still queued when the table was written | `make test-long` |
+| `top_target_dnl_triangle` | (4, 10) | the scenario above at `sco_top` | passed, 3,767,682 checks | `make test-long` |
+| `table_swap_tone` | (4, 12) | every interleaving spur below −70 dBFS at every decision point through the first table swaps | not run on this version, still queued when the table was written | `make test-long` |
+| `table_eligibility_w14` | (16, 12) | table refreshes at W = 14 with the coefficient loop running, at least two table swaps and no fault | passed, 3,571,094 checks | `make test-long` |
+| `top_table_eligibility_w14` | (16, 12) | the scenario above at `sco_top` | passed, 3,782,813 checks | `make test-long` |
+| `case1_broadband` | (16, 12) | flat traffic to 1.8 GHz for 16 windows from reset, nothing excluded (DR-14) | not run on this version, still queued when the table was written | `make test-long` |
+| `top_case1_broadband` | (16, 12) | the scenario above at `sco_top` | passed, 3,347,274 checks | `make test-long` |
+| `case1_broadband_spurs` | (16, 12) | target 1 after broadband traffic whose band noise repeats every 2^17 samples (listed known issue) | not run on this version, still queued when the table was written | `make test-long` |
+| `case1_broadband_line_free` | (16, 12) | target 1 after broadband traffic with no line on k·fs/(2M) (listed known issue) | not run on this version, still queued when the table was written | `make test-long` |
+| `case2_tone400` | (16, 12) | a −1 dBFS tone at 400 MHz + 20 Hz for 40 windows excludes nothing, then a dead channel under the multitone is excluded (DR-15, DR-19) | not run on this version, still queued when the table was written | `make test-long` |
+| `top_case2_tone400` | (16, 12) | the scenario above at `sco_top` | passed, 8,990,792 checks | `make test-long` |
+| `case3_alias` | (16, 12) | a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence, every interleaving spur below −70 dBFS (DR-16) | not run on this version, still queued when the table was written | `make test-long` |
+| `top_case3_alias` | (16, 12) | the scenario above at `sco_top` | passed, 6,691,591 checks | `make test-long` |
+| `case4_gaussian` | (16, 12) | 32 windows of Gaussian traffic after convergence, with the step shift of every commit (DR-17) | not run on this version, still queued when the table was written | `make test-long` |
+| `top_case4_gaussian` | (16, 12) | the scenario above at `sco_top` | passed, 10,036,007 checks | `make test-long` |
+| `case4_gaussian_spurs` | (16, 12) | the broadband measurement of target 1 on the same run, every spur below −70 dBFS (listed known issue) | fails as listed (known issue), bit for bit with the model on both simulators (10,033,307 checks), worst interleaving spur −56.94 dBFS after the first Gaussian window and −45.99 dBFS after the last (1799.8 MHz, image at 600.2 MHz). The spur measurement of the simulator's run stopped with an import error of the model and was not repeated | `make test-long` |
+| `case6_stuck` | (16, 12) | channel 5 stuck between skews of +4 and −4 ps, excluded, with the skew error of the other channels below 0.1 ps RMS and no ramp (DR-18) | not run on this version, still queued when the table was written | `make test-long` |
+| `top_case6_stuck` | (16, 12) | the scenario above at `sco_top` | passed, 3,347,280 checks | `make test-long` |
+| `stats_dr1` | all six | no window sum saturates under a −1 dBFS and a full-scale tone at W = 18 (DR-1) | not run on this version, still queued when the table was written | `make test-long` |
+| `top_stats_dr1` | all six | the scenario above at `sco_top` | passed, 6 runs, 1,808,967 to 1,811,775 checks each | `make test-long` |
+| `stuck_exclusion_full` | (16, 12) | `stuck_exclusion` at its scenario's window, W = 12 | passed, 494,264 checks | `make test-long` |
+| `top_stuck_exclusion_full` | (16, 12) | the scenario above at `sco_top` | passed, 705,988 checks | `make test-long` |
+| `stuck_exclusion_power_up_full` | (16, 12) | `stuck_exclusion_power_up` at W = 12 | passed, 395,454 checks | `make test-long` |
+| `top_stuck_exclusion_power_up_full` | (16, 12) | the scenario above at `sco_top` | passed, 582,477 checks | `make test-long` |
+| `stuck_faults_full` | (16, 12) | `stuck_faults` at W = 12 | passed, 271,958 checks | `make test-long` |
+| `top_stuck_faults_full` | (16, 12) | the scenario above at `sco_top` | passed, 483,683 checks | `make test-long` |
+| `freeze_bound_full` | (16, 12) | `freeze_bound` at W = 12 | passed, 1,013,043 checks | `make test-long` |
+| `top_freeze_bound_full` | (16, 12) | the scenario above at `sco_top` | passed, 1,224,788 checks | `make test-long` |
+| `exclude_clear_edge_full` | (4, 10) | `exclude_clear_edge` at W = 12 | passed, 49,561 checks | `make test-long` |
+| `top_exclude_clear_edge_full` | (4, 10) | the scenario above at `sco_top` | passed, 260,252 checks | `make test-long` |
+| `stats_unit_all` | all six | statistics unit testbench, two seeds | not run on this version, still running when the table was written | `make test-long` |
+| `solver_exact_all` | all six | solver unit testbench, every program output bit for bit, two seeds | passed, 24 runs, 63 checks each | `make test-long` |
+| `limiter_all` | all six | coefficient unit testbench, limits and halvings, two seeds | passed, 24 runs, 5,466,255 checks each | `make test-long` |
+| `decision_rows_all` | all six | coefficient unit testbench, decision rows 1 to 10, two seeds | passed, 24 runs, 10,932,489 checks each | `make test-long` |
+| `hist_unit_all` | all six | histogram unit testbench, two seeds | not run on this version, still queued when the table was written | `make test-long` |
+| `stats_exact_all` | all six | every snapshot sum read through the snapshot port at W = 10 and 12 | not run on this version, still queued when the table was written | `make test-long` |
+| `top_stats_exact_all` | all six | the scenario above at `sco_top` | passed, 6 runs, 307,206 to 310,518 checks each | `make test-long` |
+| `invariants_all` | all six | the coefficient and table invariants after every token | not run on this version, still running when the table was written | `make test-long` |
+| `top_invariants_all` | all six | the scenario above at `sco_top` | failed on (16, 10), where the model refused the vectors because its run logs the rollback fault (`LOG_FAULT_ROLLBACKS`) and the scenario expects no fault. The other five builds passed, 536,154 to 638,278 checks each | `make test-long` |
+
 ## Known issues
 
 Misses, each listed with its best figure after two attempts:
@@ -250,8 +346,9 @@ Misses, each listed with its best figure after two attempts:
   falls only as 2^(−W/2) and with the number of windows, and 2^20 cycles of
   such traffic hold too few samples (`doc/estimators.rst`, "Broadband and
   repeating traffic", gives the mechanism). Band noise that repeats every
-  2^17 samples with lines on k·fs/M gives −43.3 and −45.4 dBFS
-  (`case1_broadband_spurs`, `case4_gaussian_spurs`), because the loop commits
+  2^17 samples with lines on k·fs/M gives −43.3 dBFS (`case1_broadband_spurs`,
+  an earlier run) and −45.99 dBFS (`case4_gaussian_spurs`, on this version),
+  because the loop commits
   the per-channel bias of the repeated record, which no check on the window
   sums can tell from a mismatch. The three are long tests listed as known
   issues. The eight-tone traffic of targets 1 and 2 meets the target (results
@@ -345,17 +442,8 @@ it:
 
 Verification and implementation notes:
 
-- Long tests run on this version: every target run listed above,
-  `case2_tone400` (8,988,092 checks), `case6_stuck` (3,344,580 checks),
-  `case1_broadband` (3,344,574 checks), `case1_broadband_line_free` and
-  `case1_broadband_spurs` (listed known issues), `table_swap_tone` and
-  `case3_alias`, and `stats_dr1` at W = 18 on the six builds (about
-  1.6 million checks each). Not run on this version, for lack of time: the
-  long top-level twins and the `_all` unit runs. `case4_gaussian` passes
-  (10,033,307 checks). `table_eligibility_w14` passes on this version with
-  two table swaps (3,571,094 checks), and so does its top-level twin
-  (3,782,813 checks). `case4_gaussian_spurs` was not run on this version,
-  and its −45.4 dBFS above is from the previous one.
+- The long tests and their results on this version are listed under Long
+  runs.
 - Before buffering, the netlist of `make synth` still has 1139 endpoints
   below zero (worst −313 ps): the Booth select nets inside the statistics'
   slope multiplier, the solver sequencer into the statistics' read port
