@@ -248,12 +248,12 @@ of this version and was not repeated in them (Long runs).
 The 64 tests marked long in `dv/tests/tests.toml` run in `make test-long`,
 and so do the 10 tests that `make test` runs at a shortened window, at their
 scenarios' own window under the suffix `_full`. On this version each was
-started once in a process of its own, for about two and a half hours on a
-machine shared with other work, and most core-level target runs were queued
-last. A test that had not ended when the table below was written is listed
-as not run. A
-`top_` test runs the scenario of the row above it at `sco_top` under the
-simulator, with every core input written through the APB. Every run is
+queued once, one process a test, and the runs were given about two and a
+half hours on a machine shared with other work. Most core-level target runs
+were queued last. A test that had not ended when the table below was written
+is listed as not run. A `top_` test runs the scenario of the row above it at
+`sco_top` under the simulator, with every core input written through the
+APB. Every run is
 compared bit for bit with the model, and the checks counted are those of the
 testbench. Spurs and DNL are measured on the core-level runs only.
 
