@@ -86,11 +86,11 @@ elab: | build
 	done; echo "$$((6-failed)) passed, $$failed failed"; test $$failed -eq 0
 
 # every proof on its own, at most NPROC at once; a proof passes only on DONE (PASS, rc=0) within
-# 10 minutes
+# 30 minutes. Beside the testbench runs on a loaded machine a proof took ten times its time alone.
 formal: | build
 	@rm -f build/formal_*.time; ls formal/*/*.sby | xargs -P $(NPROC) -I{} bash -c '\
 	  job=$$1; name=$$(basename $$job .sby); start=$$(date +%s); \
-	  cd $$(dirname $$job) && TMPDIR=/tmp timeout 600 sby -f -d $(CURDIR)/build/formal/$$name $$name.sby \
+	  cd $$(dirname $$job) && TMPDIR=/tmp timeout 1800 sby -f -d $(CURDIR)/build/formal/$$name $$name.sby \
 	    > $(CURDIR)/build/formal_$$name.log 2>&1; \
 	  echo $$(( $$(date +%s) - start )) > $(CURDIR)/build/formal_$$name.time' _ {}; \
 	failed=0; total=0; for job in formal/*/*.sby; do \

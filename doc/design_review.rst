@@ -4,9 +4,9 @@ Design review
 Each row is a fault that was shown with a concrete case before design work,
 with its fix and the tests that cover it. A test marked long in
 ``dv/tests/tests.toml`` runs in ``make test-long`` and is named as covering a
-row only where it passed on this version. Every other test named runs in
-``make test``. Where a long run that bears on a row failed or was not run on
-this version, the row says so.
+row only where it passed on the RTL of this version, in one of the two rounds
+of long runs that the README lists. Every other test named runs in
+``make test``. Where a long run that bears on a row failed, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -30,8 +30,8 @@ this version, the row says so.
      - stats_dr1_w16, this case on the (4, 10) build, every snapshot sum
        bit-exact with the model. top_stats_dr1 (a long run), a −1 dBFS and a
        full-scale tone at 100 MHz at W = 18 on every build at the top level,
-       bit-exact with the model. The same scenario on the core (stats_dr1) was
-       not run on this version.
+       bit-exact with the model. The same scenario on the core (stats_dr1) passed
+       on every build in the first round.
    * - DR-2
      - After convergence, a tone at 801 MHz appears at 1 MHz in every
        sub-ADC. A window spans only 163.84 cycles of that beat, so the slot
@@ -51,9 +51,9 @@ this version, the row says so.
        GHz with every k·fs/(2M) and k·fs/M in the band and 1 MHz on either
        side, after convergence on a multitone, no spur above −87.06 dBFS, and
        stats_variation and stats_variation_excluded. target_spur_alias, the
-       same frequencies with every plant error at a corner of its range, was
-       not run on this version. Its top-level twin, which takes no spur
-       measurement, passed bit for bit with the model.
+       same frequencies with every plant error at a corner of its range, no
+       spur above −77.75 dBFS in the first round. Its top-level twin, which
+       takes no spur measurement, passed bit for bit with the model.
    * - DR-3
      - A table swap of channel 3 waits for its check while windows are
        invalid. Meanwhile the table program of channel 4, or an APB preload
@@ -118,7 +118,7 @@ this version, the row says so.
        per channel.
      - target_dnl_short, the same case on the (4, 10) build at W = 14. The long
        runs target_dnl, target_dnl_wide and target_dnl_triangle, the last two
-       with traffic over nearly every code, were not run on this version. The
+       with traffic over nearly every code, passed in the first round. The
        top-level twins of target_dnl and target_dnl_triangle, which take no DNL
        measurement, passed bit for bit with the model.
    * - DR-8
@@ -165,7 +165,7 @@ this version, the row says so.
      - target_convergence_short (W = 12). The long runs at W = 16 that measure
        the convergence time, target_convergence_237, _1013 and _1787 under a
        tone and target_convergence_corners and _skew_pattern under the
-       multitone, were not run on this version. Their top-level twins, which
+       multitone, passed in the first round. Their top-level twins, which
        take no spur measurement, passed bit for bit with the model.
    * - DR-12
      - When a token passes, output samples on both sides of the frame
@@ -201,7 +201,7 @@ this version, the row says so.
        quantization noise q²/12 and capped at ``NOISE_CAP``.
      - case1_link, the widened interval read as wide, and case1_broadband at
        the top level (top_case1_broadband, a long run). case1_broadband on the
-       core was not run on this version.
+       core passed in the first round.
    * - DR-15
      - A −1 dBFS tone at 400 MHz + 20 Hz. The slot that samples near the
        zero crossings has 38.5 dB less power than the largest and passes as
@@ -216,7 +216,7 @@ this version, the row says so.
        factor of 29.
      - case2_tone400 at the top level (top_case2_tone400, a long run) and
        dead_tone400, and dead_exclusion for the exclusion itself. case2_tone400
-       on the core was not run on this version.
+       on the core passed in the first round.
    * - DR-16
      - A −1 dBFS tone at 800.012256 MHz beats 1.004 times in each half
        window. The two halves agree within 0.18 LSB on a false offset
@@ -231,7 +231,7 @@ this version, the row says so.
        of 400, 800, 1200 and 1600 MHz passes only updates that leave spurs
        below −78 dBFS.
      - case3_alias_w12 at W = 12, no spur above −87.7 dBFS over its 16 periods.
-       case3_alias at W = 16 was not run on this version. Its top-level twin,
+       case3_alias at W = 16, no spur above −79.1 dBFS, passed in the first round. Its top-level twin,
        which takes no spur measurement, passed bit for bit with the model.
    * - DR-17
      - Gaussian traffic of 512 LSB RMS from 108 MHz to 1794 MHz at W = 16
@@ -248,7 +248,7 @@ this version, the row says so.
        the last Gaussian window on this version, because the band noise of the
        scenario repeats every 2^17 samples. top_case4_gaussian (a long run)
        matches the model bit for bit on the same traffic at the top level, and
-       case4_gaussian on the core was not run on this version.
+       case4_gaussian on the core passed in the first round.
    * - DR-18
      - Channel 5 is stuck and excluded between channel 4 at +4 ps and
        channel 6 at −4 ps. Forcing the remaining gaps to zero mean spreads
@@ -262,7 +262,7 @@ this version, the row says so.
        in the zero-mean step. The same case then converges to 0.02 ps RMS.
      - case6_stuck at the top level (top_case6_stuck, a long run), and
        test_double_link_through_datapath_correction in the model's tests.
-       case6_stuck on the core was not run on this version.
+       case6_stuck on the core passed in the first round.
    * - DR-19
      - Channel 9 goes dead under the multitone of the targets (eight tones
        from 137 MHz to 1663 MHz) at the reset ``OOB_RATIO``. The pairs and
@@ -279,7 +279,7 @@ this version, the row says so.
      - dead_broadband (from power-up), dead_broadband_converged (after
        convergence) and dead_with_interferer with their top-level twins, and
        case2_tone400 at the top level (top_case2_tone400, a long run).
-       case2_tone400 on the core was not run on this version.
+       case2_tone400 on the core passed in the first round.
    * - DR-20
      - After convergence channel 5 dies between channels 4 and 6, both at
        +4 ps with the others at −4 ps. Until it is excluded its samples are

@@ -533,7 +533,7 @@ check that refused windows whose halves agree better than noise would also
 refuse the tone and multitone traffic of the targets. The plausibility limits
 and the bounds keep the committed values in range. Band noise that repeats
 every 2^17 samples, with lines at 800 and 1600 MHz, leaves images of a −1 dBFS
-tone up to −43.3 dBFS after 16 windows (``case1_broadband_spurs``,
+tone up to −43.1 dBFS after 16 windows (``case1_broadband_spurs``,
 ``make test-long``).
 
 Exceptions
