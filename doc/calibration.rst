@@ -149,7 +149,9 @@ the same decision point.
    * - 4
      - a check is pending, this window is valid and its metric is worse than
        the baseline (see `Residual-spread metric`_)
-     - roll back, log ``LOG_ROLLBACK_METRIC``
+     - roll back, log ``LOG_ROLLBACK_METRIC``. A fine commit whose check has
+       not failed before is not rolled back: its check is repeated over the
+       next valid window, and ``LOG_CHECK_REPEAT`` is logged
    * - 5
      - a check is pending, this window is valid and its metric is not worse
      - confirm the commit, then continue with rows 7 to 9
@@ -213,8 +215,18 @@ as for any change of the spare. The spare lock of a table swap ends as
 described in `Table loop`_. The proposal of the window whose decision point
 rolls back is dropped.
 
+A solver commit is fine when every kind that it changes has a step size
+shift *u* of at least ``CHECK_SHIFT`` (see `Step size`_). Software commits and
+table swaps are never fine. The metric of one window cannot tell a fine
+commit from the one before it, because the change that such a commit makes is
+smaller than the spread of the metric between two windows. A fine commit whose
+check window has a worse metric therefore keeps its check pending, with the
+same baseline and age, and is rolled back only when the next valid window is
+worse as well. No other commit is made while the check is repeated. A bad
+commit that is not fine is rolled back at its first check window, as before.
+
 A rollback for a worse metric increments the consecutive rollback count, and
-a confirmation clears it. The count reaching ``FAULT_ROLLBACKS`` raises the
+a confirmation clears it. A repeated check does not count. The count reaching ``FAULT_ROLLBACKS`` raises the
 rollback fault. Rollbacks for time-out or cancellation leave the count
 unchanged.
 
@@ -283,19 +295,63 @@ Step size
 ~~~~~~~~~
 
 Each kind has an acquisition count *n*, the number of confirmed solver
-commits that updated that kind. The step size shift of the kind is
-*u* = min(⌊log\ :sub:`2`\ (*n* + 1)⌋, ``MU_SHIFT_MAX``), so the first commit
-takes the whole residual and later commits average over roughly *n* windows
-until the step reaches 2^−``MU_SHIFT_MAX``. The counts return to zero at reset
-and whenever adaptation starts to run (``ADAPT_EN`` set, freeze ended or
-bypass cleared).
+commits that updated that kind, which saturates at 65535. The step size
+shift of the kind is *u* = min(⌊log\ :sub:`2`\ (*n* + 1)⌋, ``MU_SHIFT_MAX``),
+with one field of ``MU_SHIFT_MAX`` for each kind, so the first commit takes
+the whole residual and later commits average over roughly *n* windows until
+the step reaches 2^−``MU_SHIFT_MAX``. The counts return to zero at reset, at a
+restart of the kind (see `Re-acquisition`_) and whenever adaptation starts to
+run (``ADAPT_EN`` set, freeze ended or bypass cleared).
 
 The schedule exists because a single window does not average broadband
-traffic well. On Gaussian traffic of 512 LSB RMS from 108 MHz to 1794 MHz at
-W = 16, the tapered slot means carry 1.6 LSB RMS of random error. Committed at
-full step every window, these give interleaving spurs near −61 dBFS. At a
-step of 1/16 the steady error is 0.29 LSB RMS and the spurs are near
-−76 dBFS.
+traffic well. A signal with a continuous spectrum adds a random part to every
+slot statistic (see :doc:`estimators`), and the committed values carry the
+average of that part over the windows that the step spans. The fine settled
+step of the gains and skews is what brings their error on broadband traffic
+below target 1. The offsets keep a coarser step, because their random part is
+small: on Gaussian traffic of 512 LSB RMS from 108 MHz to 1794 MHz at W = 16,
+the tapered slot means carry 1.6 LSB RMS of random error, which at a step of
+1/16 leaves 0.29 LSB RMS and spurs near −76 dBFS.
+
+An update is rounded to the coefficient's unit, so a settled kind does not
+correct an error of less than about 2^(*u* − 1) units on traffic without
+noise. At *u* = 8 that is 0.1% of gain and 0.15 ps of skew in each channel.
+On broadband traffic the random part of the residual dithers the rounding,
+and the committed values follow the mean residual.
+
+Re-acquisition
+~~~~~~~~~~~~~~
+
+A settled kind follows a step change of the converter's errors only at its
+fine step. Each kind therefore has a detector per channel, which restarts the
+acquisition of the kind when its residual stays away from zero. The detector
+takes the full-step update of every included channel, d\ :sub:`c` =
+``rnd``\ (r\ :sub:`c`, F), from the mean-removed residual of step 1 of
+`Limits`_, clamped to ±32767. Excluded channels take d\ :sub:`c` = 0. With
+S = ``RESTART_SHIFT``, each detector value a\ :sub:`c` (24 bits, signed,
+saturating) is updated as
+
+.. code-block:: text
+
+   a_c = sat24(a_c + d_c − (a_c >>> S))          (>>> is an arithmetic shift)
+
+so that a constant residual d gives a\ :sub:`c` = d · 2^S. The detectors of a
+kind run only while its step size shift *u* is greater than S, and are zero
+otherwise. They update at every decision point that evaluates rows 8 to 10,
+directly or after row 5, for every kind that is enabled and not held. When
+the kind's limit ``RESTART_OFFSET``, ``RESTART_GAIN`` or ``RESTART_SKEW`` is
+not zero and \|a\ :sub:`c`\| > limit · 2^S for some channel, the kind
+restarts at that decision point: after the decision point's own action, its
+acquisition count and every detector value of the kind return to zero, and
+``LOG_RESTART`` is logged with the kind in the channel field. The next commit
+of the kind then takes the whole residual, and the schedule starts again. A
+limit of zero turns the restart of its kind off.
+
+The limits are set well above the spread of the averaged residual on
+broadband traffic at W = 16, so noise does not restart a kind. Their unit is
+the coefficient's, as for the step limits. At a smaller W the random part of
+the residual grows as 2^((16 − W)/2), and software that runs the loop at a
+smaller W raises the limits to match.
 
 Residual-spread metric
 ----------------------
@@ -325,6 +381,23 @@ metric of a calibrated converter is about 235 with a standard deviation of
 calibrated converter gives a metric below 10, and the same skew error about
 600. The metric measures mainly skew and gain errors. It hardly sees offset
 errors, which the gating, the bounds and the step limits protect instead.
+
+Degraded mode
+-------------
+
+With a channel excluded in the 4-way build, the three included slots cannot
+separate an interferer from in-band traffic. An interferer at exactly 3fs/8
+reads in those slots as a tone at fs/8 does, and a tone at exactly fs/8 at a
+fixed phase reads as a pattern of gain and skew errors. Every check on the
+window sums passes such a window, so the estimates of gain and skew are not
+observable there. While any bit of the exclusion mask is set in the 4-way
+build, the gain and skew kinds therefore hold at every decision point, as a
+kind held by its gating does, and ``STATUS.DEGRADED`` is set. Each of the two
+kinds logs ``LOG_KIND_DEGRADED`` when it enters this hold. Offsets and tables
+go on adapting, because a slot mean is not moved by a tone off the multiples
+of fs/M. The hold ends at the first decision point after the exclusion mask
+has cleared, and the acquisition counts of gain and skew are left as they
+were.
 
 Table loop
 ----------
@@ -508,9 +581,31 @@ LSB, gains in 2^−17, skews in Ts/65536 and variances in (1/16 LSB)^2.
      - 16
      - W, the accumulation phase is 2^W frames, legal 10 to 18
    * - ``MU_SHIFT_MAX``
+     - 4 each
+     - 4, 8, 8
+     - largest step size shift of the offsets, gains and skews, see
+       `Step size`_
+   * - ``CHECK_SHIFT``
+     - 4
+     - 5
+     - smallest step size shift of a fine commit, see `Commit and check`_
+   * - ``RESTART_SHIFT``
      - 3
      - 4
-     - largest step size shift, see `Step size`_
+     - detector average over 2^``RESTART_SHIFT`` windows, see
+       `Re-acquisition`_
+   * - ``RESTART_OFFSET``
+     - 16
+     - 32
+     - restart limit of the offsets, 0 turns it off
+   * - ``RESTART_GAIN``
+     - 16
+     - 512
+     - restart limit of the gains, 0 turns it off
+   * - ``RESTART_SKEW``
+     - 15
+     - 512
+     - restart limit of the skews, 0 turns it off
    * - ``OFFSET_LIMIT``
      - 16
      - 512

@@ -182,6 +182,15 @@ These rules settle what :doc:`calibration` leaves to the implementation:
   bound hit count, and a kind that fits clears it. When a count becomes equal
   to ``FAULT_BOUNDS``, ``fault_bound`` is raised with the lowest such kind.
   Counts saturate at 15.
+* The degraded hold of the 4-way build follows the exclusion mask as it is
+  in cycle *d* − 1. A kind under the degraded hold counts as held for the
+  limits, the detectors and the proposal, but the held state of the gating and
+  its ``kind_hold`` event are kept apart from it.
+* The detector values of `Re-acquisition` in :doc:`calibration` take the
+  full-step updates of the proposal limited in cycles 3584 to 4094, and a
+  restart is registered with the outcome of the decision point.
+* The check state holds whether the pending commit is fine and whether its
+  check has failed once. Both clear at every commit.
 * The consecutive rollback count saturates at 15, and ``fault_rollbacks`` is
   raised when it becomes equal to ``FAULT_ROLLBACKS``.
 * An acquisition count increments when a solver commit whose update changed

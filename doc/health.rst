@@ -535,14 +535,25 @@ it. Reset empties the log.
      - ``LOG_KIND_HOLD``
      - one per kind that goes from not held to held. Channel field: 0
        offset, 1 gain, 2 skew
+   * - degraded hold
+     - ``LOG_KIND_DEGRADED``
+     - one per kind (gain, then skew) that enters the hold of the 4-way
+       build with a channel excluded. Channel field: the kind
    * - bound hit
      - ``LOG_KIND_BOUND``
      - one per kind and decision point. Channel field: the kind
+   * - restart
+     - ``LOG_RESTART``
+     - one per kind that restarts its acquisition. Channel field: the kind
    * - rollback
      - ``LOG_ROLLBACK_METRIC``, ``LOG_ROLLBACK_TIMEOUT``,
        ``LOG_ROLLBACK_CANCEL``
      - one per rollback. Channel field: the channel of a table swap, 0 for
        coefficients
+   * - repeated check
+     - ``LOG_CHECK_REPEAT``
+     - one per check of a fine commit that fails for the first time. Channel
+       field: 0
    * - retire
      - ``LOG_TABLE_RETIRE``
      - one per retired channel

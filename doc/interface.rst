@@ -400,6 +400,8 @@ given with their general width.
      - calibration configuration
    * - 0x0100 to 0x011F
      - event counters
+   * - 0x0120 to 0x0133
+     - calibration configuration, step schedule and check
    * - 0x0180 to 0x01FF
      - over-range counters, one per lane
    * - 0x0200 to 0x020F
@@ -541,6 +543,13 @@ Identification, control and status
      - RO
      - 0
      - bypass bits of the newest token (skew, ogain, lut)
+   * -
+     -
+     - 11
+     - ``DEGRADED``
+     - RO
+     - 0
+     - gain and skew held, a channel excluded in the 4-way build
    * -
      -
      - 10:8
@@ -878,8 +887,8 @@ any value of its width.
      - 10 to 18
    * - 0x088
      - ``MU_SHIFT_MAX``
-     - 2:0
-     - 4
+     - 11:0
+     - 0x884
      - any
    * - 0x08C
      - ``OFFSET_LIMIT``
@@ -1016,6 +1025,34 @@ any value of its width.
      - 4:0
      - 6
      - any
+   * - 0x120
+     - ``CHECK_SHIFT``
+     - 3:0
+     - 5
+     - any
+   * - 0x124
+     - ``RESTART_SHIFT``
+     - 2:0
+     - 4
+     - any
+   * - 0x128
+     - ``RESTART_OFFSET``
+     - 15:0
+     - 32
+     - any
+   * - 0x12C
+     - ``RESTART_GAIN``
+     - 15:0
+     - 512
+     - any
+   * - 0x130
+     - ``RESTART_SKEW``
+     - 14:0
+     - 512
+     - any
+
+``MU_SHIFT_MAX`` holds one field per kind: bits 3:0 the offsets (reset 4),
+bits 7:4 the gains (reset 8) and bits 11:8 the skews (reset 8).
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -1706,6 +1743,12 @@ The log codes are those of ``log_code_e``.
    * - 0x1B
      - ``LOG_KIND_BOUND``
      - a kind's update did not fit its limits
+   * - 0x1C
+     - ``LOG_KIND_DEGRADED``
+     - gain or skew held, a channel excluded in the 4-way build
+   * - 0x1D
+     - ``LOG_RESTART``
+     - a kind restarts its acquisition
    * - 0x20
      - ``LOG_ROLLBACK_METRIC``
      - rollback, worse metric
@@ -1718,6 +1761,9 @@ The log codes are those of ``log_code_e``.
    * - 0x23
      - ``LOG_TABLE_RETIRE``
      - table retired after a parity error
+   * - 0x24
+     - ``LOG_CHECK_REPEAT``
+     - the check of a fine commit failed once and is repeated
    * - 0x30 to 0x35
      - ``LOG_FAULT_ROLLBACKS`` to ``LOG_FAULT_OVERRUN``
      - fault, in the order of the ``FAULT`` bits
