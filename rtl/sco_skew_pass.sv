@@ -50,7 +50,7 @@ module sco_skew_pass
   localparam int unsigned CORR_W = signed_width(corr_range(DATA_RANGE));
   localparam int unsigned RESULT_W = signed_width(result_range(DATA_RANGE));
   localparam int unsigned DIFFERENCE_W = (OUT_W > RESULT_W) ? OUT_W : RESULT_W;
-  localparam int unsigned FILL_W = DATA_W + 12;
+  localparam int unsigned FILL_W = signed_width(fill_range(DATA_W));
 
   typedef logic signed [DATA_W-1:0] data_t;
 

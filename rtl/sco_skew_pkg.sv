@@ -208,6 +208,25 @@ package sco_skew_pkg;
     return subtract_range(SAMPLE_RANGE, corr_range(data));
   endfunction
 
+  // Bound of a fill sum over data of the given width. Each pair of
+  // neighbors spans [-2^width, 2^width - 2] whatever the data range, so the
+  // bound holds for every input word.
+  function automatic range_t fill_range(int unsigned width);
+    range_t pair;
+    range_t sum;
+    range_t weight;
+    range_t term;
+    pair = '{lo: -(longint'(1) <<< width), hi: (longint'(1) <<< width) - 2};
+    sum  = '{lo: 0, hi: 0};
+    for (int unsigned tap = 0; tap < FILL_TAPS; tap++) begin
+      weight = '{lo: longint'(FILL_WEIGHT[tap]), hi: longint'(FILL_WEIGHT[tap])};
+      term   = multiply_range(pair, weight);
+      sum.lo += term.lo;
+      sum.hi += term.hi;
+    end
+    return offset_range(sum, longint'(1) <<< (FILL_SHIFT - 1));
+  endfunction
+
   // the second pass differentiates the output of the first
   localparam range_t FIRST_RANGE = SAMPLE_RANGE;
   localparam range_t SECOND_RANGE = result_range(FIRST_RANGE);
