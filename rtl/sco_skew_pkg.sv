@@ -107,10 +107,13 @@ package sco_skew_pkg;
   endfunction
 
   // 3:2 compressor tree
-  function automatic int unsigned tree_rows(int unsigned rows, int unsigned level);
+  // The level is signed because slang also evaluates the branch not taken at
+  // level 0, where an unsigned level - 1 runs the loop up to slang's step
+  // limit and costs about a second of elaboration per lane.
+  function automatic int unsigned tree_rows(int unsigned rows, int level);
     int unsigned count;
     count = rows;
-    for (int unsigned index = 0; index < level; index++) begin
+    for (int index = 0; index < level; index++) begin
       count = 2 * (count / 3) + count % 3;
     end
     return count;
