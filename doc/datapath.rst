@@ -324,14 +324,18 @@ enter the derivative of every sample within seven places of it::
    w[m]    = F(v)[m] when the channel of m is excluded and its frame is
              valid, v[m] otherwise
    z1[m]   = w[m] − C(τ_m, w)[m]   when its frame is valid, 0 otherwise
+   w1[m]   = F1(z1)[m] when the channel of m is excluded and its frame is
+             valid, z1[m] otherwise
    x[m]    = w[m] when the channel of m is excluded and its frame is
              valid, y[m] otherwise
-   z[m]    = sat16(x[m] − C(τ_m, z1)[m])
+   z[m]    = sat16(x[m] − C(τ_m, w1)[m])
 
 The weights g[k] are the Lagrange midpoint weights of degree seven in units
 of 2^−8 (205, −102, 29 and −4, which sum to one half). The interpolation
 error stays below 0.6 % up to 0.156 fs (2 GHz at 12.8 GS/s), where the mean
-of the two nearest neighbors would be 44 % off.
+of the two nearest neighbors would be 44 % off. F1 is the same
+interpolation, saturated to the range of *z1* (−83,129 to 83,128) in place of
+``sat16``.
 
 τ_m is the skew of the channel of sample *m* in the generation of the frame
 that holds *m*. The channel of a sample is taken from the lane map of its
@@ -339,7 +343,8 @@ frame, and the exclusion mask is ``excluded_i`` registered once in the skew
 unit, so a frame presented at the converter port in cycle *c* is filled with
 the mask that ``excluded_i`` holds in cycle *c* + 9. A window in which the
 mask changes is already invalid (reason 5), so the mask needs no token. The
-second pass differentiates *z1*, which never holds the excluded sample. The
+second pass fills the same samples again from the once-corrected neighbors
+and differentiates *w1*, which never holds the excluded sample. The
 excluded channel itself leaves as its filled value corrected by the second
 pass (*x*), which enters no estimate and needs no base register of its own.
 
@@ -379,11 +384,11 @@ register.
      - Logic ahead of the register
    * - 0
      - look-ahead frame
-     - first pass only: fill sums over the previous and current frame
+     - fill sums over the previous and current frame
    * - 1
      - current frame, last seven samples of the previous frame
-     - first pass only: fill terms of the next frame, ``rnd``, ``sat16``,
-       select of *w*
+     - fill terms of the next frame, ``rnd``, saturation, select of *w* (first
+       pass) or *w1* (second pass)
    * - 2
      - tap differences
      - zero for samples of frames that are not valid, u[m+k] − u[m−k]
