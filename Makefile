@@ -16,7 +16,7 @@ VERILATOR_CACHE = OBJCACHE=ccache CCACHE_DIR=$(CURDIR)/build/ccache CCACHE_NOHAS
   CCACHE_SLOPPINESS=pch_defines,time_macros
 endif
 
-.PHONY: all ci lint test test-long elab formal mutants coverage model-test model-targets synth pnr clean
+.PHONY: all ci lint test test-long elab formal skew-equivalence mutants coverage model-test model-targets synth pnr clean
 
 all: lint test elab
 
@@ -99,6 +99,24 @@ formal: | build
 	  else echo "FAIL formal $$name ($$seconds s)"; grep -E "failed assertion|DONE|ERROR" build/formal_$$name.log | head -5; \
 	    failed=$$((failed+1)); fi; \
 	done; echo "$$((total-failed)) passed, $$failed failed"; test $$failed -eq 0
+
+# the skew unit proved equal to its version at a fixed commit, which is read from git at run
+# time; outside continuous integration, and passed only on a full proof within 30 minutes
+SKEW_REFERENCE = 6031b72308d4cd3bc9cc431284a49b2d37ce7de5
+SKEW_EQ = build/skew_equivalence
+SKEW_EQ_FILES = sco_pkg.sv sco_taps_pkg.sv sco_assert.svh sco_skew_pkg.sv sco_skew_pass.sv sco_skew.sv
+
+skew-equivalence: | build
+	@rm -rf $(SKEW_EQ) && mkdir -p $(SKEW_EQ)/gold; \
+	for file in $(SKEW_EQ_FILES); do \
+	  git show $(SKEW_REFERENCE):rtl/$$file > $(SKEW_EQ)/gold/$$file || { echo "FAIL skew equivalence: no $$file"; exit 1; }; \
+	done; \
+	start=$$(date +%s); \
+	TMPDIR=/tmp timeout 1800 yosys -q -l $(SKEW_EQ)/yosys.log formal/skew_equivalence/skew_equivalence.ys > /dev/null 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ] && grep -q "Equivalence successfully proven" $(SKEW_EQ)/yosys.log; then \
+	  echo "PASS skew equivalence ($$seconds s)"; grep -E "Of those cells" $(SKEW_EQ)/yosys.log; \
+	else echo "FAIL skew equivalence ($$seconds s)"; grep -E "unproven|ERROR" $(SKEW_EQ)/yosys.log | tail -5; exit 1; fi
 
 # layout sign-off of a reduced build, outside continuous integration; the steps are in
 # tools/tools.mk, and every check runs even after a failed one

@@ -1313,6 +1313,28 @@ runs the seven jobs side by side as part of continuous integration, and
      - ``sco_stats_port`` with every request free, base case 6 cycles,
        induction depth 6
 
+``make skew-equivalence`` proves ``sco_skew`` equal to its release 1.0
+version (commit ``6031b72``), whose fill sums are two bits wider
+(:doc:`datapath`, "Fill sums"). It runs outside continuous integration and
+passes only on a full proof within 30 minutes. The target reads the six
+source files of that version from git at run time, so the reference is never
+committed a second time, and a clone without that commit fails the check.
+Yosys elaborates both versions at the shipped build (L = 32, M = 16) with
+``read_slang``. ``equiv_make`` pairs the wires and registers of the same name,
+the logic that both versions share is merged, and the pairs that are left
+are proved by ``equiv_simple`` with two cycles of unrolling, then by
+``equiv_induct`` with two cycles. The fill registers differ in width, so they
+are left unpaired and the proof runs through them.
+
+The proof is inductive over the paired signals. It holds for every input
+sequence from any state in which the paired registers of both versions
+agree, which reset gives for the control registers. The unpaired fill
+registers are written from paired signals in every cycle, so from the second
+cycle on they hold the same sum in both versions. All 176,716 paired bits
+are proved, 1,088 of them (the fill outputs of every lane of both passes) by
+``equiv_simple`` and the rest by the merge. The run took 368 s and 1.6 GB
+beside one testbench job on two cores (``make skew-equivalence``).
+
 Cover points
 ------------
 
