@@ -411,6 +411,78 @@ register.
      - pass output
      - ``sat16`` in the second pass, none in the first
 
+Fill sums
+~~~~~~~~~
+
+A pass forms the fill of each lane in one signed word, whose width is derived
+from the pass's data width W by ``fill_range`` in ``sco_skew_pkg``. The first
+pass takes W = 16 and the second W = 18. The bound holds for every input
+word, whatever the range of the stream that the pass reads.
+
+The two neighbors of a pair are W-bit words, so their sum
+v[m−k] + v[m+k] lies in [−2^W, 2^W − 2]. A weighted pair lies between the
+products of its weight with these two ends. The total adds the four weighted
+pairs and the rounding half 2^7, and lies between the sums of their lower and
+upper ends::
+
+   hi = (205 + 29) · (2^W − 2) + (102 + 4) · 2^W + 2^7 =  340 · (2^W − 1)
+   lo = −(205 + 29) · 2^W − (102 + 4) · (2^W − 2) + 2^7 = −340 · (2^W − 1)
+
+Because 256 < 340 < 512, the total needs exactly W + 10 bits. Every weighted
+pair spans zero, so each partial sum on the way lies within the bound of the
+total as well. This covers the sum over the previous and the current frame
+that the look-ahead register holds, and every adder output before and after
+it. No adder of the fill can wrap, and the rounded and saturated value is
+the same as that of an unbounded sum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Range, W = 16
+     - Bits
+     - Range, W = 18
+     - Bits
+   * - v[m−k] + v[m+k]
+     - −65,536 to 65,534
+     - 17
+     - −262,144 to 262,142
+     - 19
+   * - 205 · (v[m−1] + v[m+1])
+     - −13,434,880 to 13,434,470
+     - 25
+     - −53,739,520 to 53,739,110
+     - 27
+   * - −102 · (v[m−2] + v[m+2])
+     - −6,684,468 to 6,684,672
+     - 24
+     - −26,738,484 to 26,738,688
+     - 26
+   * - 29 · (v[m−3] + v[m+3])
+     - −1,900,544 to 1,900,486
+     - 22
+     - −7,602,176 to 7,602,118
+     - 24
+   * - −4 · (v[m−4] + v[m+4])
+     - −262,136 to 262,144
+     - 20
+     - −1,048,568 to 1,048,576
+     - 22
+   * - total with 2^7, and every partial sum
+     - −22,281,900 to 22,281,900
+     - 26
+     - −89,128,620 to 89,128,620
+     - 28
+   * - total >>> 8, ahead of the saturation
+     - −87,039 to 87,038
+     - 18
+     - −348,159 to 348,158
+     - 20
+
+Release 1.0 held these sums in W + 12 bits. ``make skew-equivalence`` proves
+the unit with W + 10 bits equal to that version (:doc:`verification`,
+"Formal proofs").
+
 Egress (sco_egress)
 -------------------
 
