@@ -1330,10 +1330,13 @@ The proof is inductive over the paired signals. It holds for every input
 sequence from any state in which the paired registers of both versions
 agree, which reset gives for the control registers. The unpaired fill
 registers are written from paired signals in every cycle, so from the second
-cycle on they hold the same sum in both versions. All 176,716 paired bits
+cycle on they hold the same sum in both versions. All 173,128 paired bits
 are proved, 1,088 of them (the fill outputs of every lane of both passes) by
-``equiv_simple`` and the rest by the merge. The run took 368 s and 1.6 GB
-beside one testbench job on two cores (``make skew-equivalence``).
+``equiv_simple`` and the rest by the merge, and ``equiv_induct`` finds none
+left. The run took 639 s and 1.4 GB on a loaded two-core share of the
+machine (``make skew-equivalence``). With the fill word one bit narrower than
+its bound, the same script at L = 8, M = 4 proves none of the 272 fill
+outputs in ``equiv_simple``.
 
 Cover points
 ------------

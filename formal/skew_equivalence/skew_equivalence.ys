@@ -2,7 +2,7 @@
 read_slang -DSYNTHESIS -Ibuild/skew_equivalence/gold build/skew_equivalence/gold/sco_pkg.sv build/skew_equivalence/gold/sco_taps_pkg.sv build/skew_equivalence/gold/sco_skew_pkg.sv build/skew_equivalence/gold/sco_skew_pass.sv build/skew_equivalence/gold/sco_skew.sv --top sco_skew
 prep -flatten -top sco_skew
 memory_map
-opt_clean
+opt -fast
 async2sync
 rename sco_skew gold
 design -stash gold
@@ -11,7 +11,7 @@ design -stash gold
 read_slang -DSYNTHESIS -Irtl rtl/sco_pkg.sv rtl/sco_taps_pkg.sv rtl/sco_skew_pkg.sv rtl/sco_skew_pass.sv rtl/sco_skew.sv --top sco_skew
 prep -flatten -top sco_skew
 memory_map
-opt_clean
+opt -fast
 async2sync
 rename sco_skew gate
 design -stash gate
