@@ -156,7 +156,7 @@ default build is (16, 12).
 | `rtl/` | package, units, `sco_datapath`, `sco_core`, `sco_top`, file list `sco_top.f` (and one per calibration unit), `lib/` wrappers, `asap7/` macro mapping and models, `gen/` generators of the skew taps and the solver microcode |
 | `dv/` | reference model (`model/`), testbenches (`tb/`), scenarios (`tests/cases/`), test list, mutants |
 | `sw/` | C register header and its generator |
-| `formal/` | SymbiYosys proofs |
+| `formal/` | SymbiYosys proofs, and the equivalence script of the skew unit against release 1.0 |
 | `doc/` | specification (reStructuredText), `interface.rst` is normative for ports and registers, `core.rst` for the calibration core's unit interfaces and cycle rules |
 | `syn/` | timing constraints |
 | `tools/` | everything that names the team's simulator, synthesis, layout and equivalence tools |
@@ -185,6 +185,7 @@ tools listed in `tools/README.rst`.
 | `make test` | the model's own tests in up to four processes, beside every test of `dv/tests/tests.toml` not marked long, under Verilator (random initial state, coverage on) and the simulator |
 | `make elab` | synthesis reads the whole design on every build and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | the seven proofs in `formal/`, each within 30 minutes |
+| `make skew-equivalence` | proves `sco_skew` at (16, 12) equal to its release 1.0 sources, read from git at run time (outside CI) |
 | `make mutants` | the mutant table of the units whose tests pass; a mutant runs first under the simulator where its test does, and a run stops at its first failing check |
 | `make coverage` | merges the coverage data of `make test` and fails below 90% of lines or branches, on an unhit cover property or plan cover point, and on an exclusion without a reason or one that matches nothing (`dv/coverage/exclusions.toml`) |
 | `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 and the unit runs on every build (several processor-hours and up to 8 GB a job, outside CI) |
@@ -232,11 +233,12 @@ of this version and was not repeated in them (Long runs).
 | each histogram increment lands exactly once, forwarding included | proved, k-induction depth 16, base case 16 cycles, `sco_hist` at L = 8, M = 4, N = 4 | `make formal` |
 | every fault reaches freeze within 3 cycles of its source | proved, k-induction depth 6, base case 6 cycles, the fault slice of `sco_health` at L = 8, M = 4, N = 4 with every source free | `make formal` |
 | the statistics' read port grants a software read that has waited 4093 cycles before any hardware reader | proved, k-induction depth 6, base case 6 cycles, `sco_stats_port` with every request free; the same property runs as an assertion in every testbench that holds the statistics | `make formal` |
+| `sco_skew` with fill sums of W + 10 bits equal to its release 1.0 sources (W + 12 bits), read from git at run time | proved at (16, 12) by Yosys's `equiv_make`, `equiv_simple -seq 2` and `equiv_induct -seq 2`: 173,128 paired bits, 1,088 of them (the fill outputs) by `equiv_simple` and the rest by merging the logic both share, 639 s and 1.4 GB beside the lint and the unit equivalence check on two cores; with the word one bit narrower the same script at L = 8, M = 4 proved none of the 272 fill outputs by `equiv_simple` and was stopped in `equiv_induct` after 5.5 minutes in all | `make skew-equivalence` |
 | ownership of the shadow bank, spare set and histogram RAMs while adaptation runs, each software request cleared exactly once, every APB access within its wait states | proved, k-induction depth 8, base case 8 cycles, `sco_regs` at L = 8, M = 4, N = 4 with every input free; every proved property also runs as a concurrent assertion in the testbenches | `make formal` |
 | synthesis of `sco_top`, (16, 12) | worst slack +45 ps on the estimate (met), 806,133 cells, 153,165 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 254,522 µm². Before buffering, 1139 endpoints below zero, worst −313 ps (3207 and −847 ps before the register stages on the spare port, the solver's decoded selects and the split slope product) | `make synth` |
 | synthesis of units alone | `sco_health` met with 49 ps to spare (19,969 cells), `sco_solver` with 46 ps (41,682 cells), `sco_lutpool` with 60 ps (27,397 cells), `sco_stats` with 2 ps (380,868 cells) | `make synth SYNTH_TOP=<unit>` |
 | layout of the 8-lane, 4-channel, 10-bit build | 241,645 cells, 47,481 flip-flops, 38 macros placed in columns with their halo; every net routed (420,812), 0 router DRC violations, every port with a minimum and a maximum delay. With a hold repair margin of 20 ps: setup +23.6 ps and hold +70.9 ps at the slow corner, setup +1020.3 ps and hold −5.4 ps (4 endpoints, −8.4 ps in all) at the fast corner, a miss; with 40 ps, hold +7.7 ps at the fast corner and setup −28.4 ps (2 endpoints) at the slow corner (see Known issues). Layout took about 30 minutes on 4 threads, peak 4.2 GB | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`) |
-| equivalence of the units of that build, synthesized alone with the inner stages kept | proved for `sco_period`, `sco_tloop`, `sco_regs`, `sco_hist`, `sco_health`, `sco_coef` and `sco_solver` (12 to 355 s each); not proved for `sco_skew` and so not for the datapath or the whole netlist (see Known issues) | `make pnr-units` |
+| equivalence of the units of that build, synthesized alone with the inner stages kept | proved for `sco_period`, `sco_tloop`, `sco_regs`, `sco_hist`, `sco_health`, `sco_coef` and `sco_solver` (12 to 355 s each, an earlier run), and for `sco_skew` on this version (55,991 cells, 827 s and 1.7 GB on one thread with a budget of 2,400 s); `sco_datapath` and the whole netlist not run on this version (see Known issues) | `make pnr-units` (`PNR_UNITS=sco_skew PNR_THREADS=1 PNR_UNIT_BUDGET=2400` for `sco_skew`) |
 | gate-level test: the synthesized netlist of that build from an unknown state, with the kit's cell models and the project's macro models, against the model's vectors of `top_identity` at 8 lanes | 1488 checks passed, 0 failed | `make pnr` (`pnr-gates`) |
 | reset from an unknown state with no initial values: every control output of `sco_top` known after reset | passes on the RTL at (16, 12) and on the routed netlist of the reduced build | `make pnr` (`pnr-xstart`) |
 | solver table program, worst case from the microcode | 62,583 (N = 10), 249,975 (N = 12) and 999,543 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
@@ -365,18 +367,14 @@ Misses, each listed with its best figure after two attempts:
   without an answer (exit 2 after 1,786 s, 8.9 GB) on a control rule, with the
   reset synchronizer's `sync_q[1]` reported as having no partner in the
   reference, and on the synthesized netlist it had no answer after about
-  900 s. Unit by unit, seven units are proved (results above), and
-  `sco_skew` is not: its fill sums carry sign-copy bits that synthesis merges
-  or keeps, and with the registers kept 186 to 544 points stayed open after
-  900 to 1,200 s. A trial that sized the fill sums from the pass's data width
-  (26 and 28 bits in place of 28 and 30) made `sco_skew` provable by
-  `make pnr-units` (equivalent, 1,415 s, 55,991 cells) and passed the 13
-  datapath tests on both simulators. It was not taken into this version,
-  because its equivalence with the RTL measured by the long runs was proved
-  only for `sco_skew_pass` with its default parameters at the reduced build
-  (ABC, 406 s); the proof for
-  the whole unit had no answer after 51 minutes at the reduced build and ran
-  out of memory at 7.2 GB at the default one.
+  900 s. Unit by unit, eight units are proved (results above). `sco_skew`
+  is among them since its fill sums are sized from the bound of the pass's
+  data width, 26 and 28 bits in place of 28 and 30 (`doc/datapath.rst`,
+  "Fill sums"). Its release 1.0 form, whose sign-copy bits left 186 to 544
+  points open after 900 to 1,200 s, is proved equal to it at (16, 12)
+  (`make skew-equivalence`), so the long runs measured on release 1.0 hold
+  for this RTL. `sco_datapath`, which holds the skew unit, and the whole
+  netlist have not been checked again with it.
 - Timing of the reduced layout on this version. Two runs of `make pnr` on the
   final RTL each miss by a few picoseconds: with a hold repair margin of
   20 ps, four hold endpoints at the fast corner (worst −5.4 ps); with 40 ps,
@@ -398,9 +396,11 @@ Misses, each listed with its best figure after two attempts:
   afterwards passed 7 of 7. The limit is now 30 minutes a proof. Cuts made
   in this version: the model writes its vectors about twice as fast (the same
   files byte for byte), two proofs run on another SMT solver, and the mutants
-  take the reference verdicts of `make test` for the same sources. Left: the
-  top-level vectors run the core model twice, about 64% of their generation,
-  and the `sco_skew_pass` instances take 97 s of each slang lint run.
+  take the reference verdicts of `make test` for the same sources. After
+  that run, the slang step of `make lint` on (16, 12) went from 77.5 s of
+  processor time to 4.6 s, because slang no longer runs the row count of the
+  skew passes' compressor tree up to its step limit. Left: the top-level
+  vectors run the core model twice, about 64% of their generation.
 
 Calibration limits, each stated in the specification with a test that shows
 it:
