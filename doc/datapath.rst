@@ -479,9 +479,9 @@ the same as that of an unbounded sum.
      - −348,159 to 348,158
      - 20
 
-Release 1.0 held these sums in W + 12 bits. ``make skew-equivalence`` proves
-the unit with W + 10 bits equal to that version (:doc:`verification`,
-"Formal proofs").
+The RTL of commit ``6031b72`` held these sums in W + 12 bits.
+``make skew-equivalence`` proves the unit with W + 10 bits equal to that
+version (:doc:`verification`, "Formal proofs").
 
 Egress (sco_egress)
 -------------------

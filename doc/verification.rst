@@ -1313,8 +1313,8 @@ runs the seven jobs side by side as part of continuous integration, and
      - ``sco_stats_port`` with every request free, base case 6 cycles,
        induction depth 6
 
-``make skew-equivalence`` proves ``sco_skew`` equal to its release 1.0
-version (commit ``6031b72``), whose fill sums are two bits wider
+``make skew-equivalence`` proves ``sco_skew`` equal to its version at commit
+``6031b72``, the RTL of the long runs, whose fill sums are two bits wider
 (:doc:`datapath`, "Fill sums"). It runs outside continuous integration and
 passes only on a full proof within 30 minutes. The target reads the six
 source files of that version from git at run time, so the reference is never

@@ -156,7 +156,7 @@ default build is (16, 12).
 | `rtl/` | package, units, `sco_datapath`, `sco_core`, `sco_top`, file list `sco_top.f` (and one per calibration unit), `lib/` wrappers, `asap7/` macro mapping and models, `gen/` generators of the skew taps and the solver microcode |
 | `dv/` | reference model (`model/`), testbenches (`tb/`), scenarios (`tests/cases/`), test list, mutants |
 | `sw/` | C register header and its generator |
-| `formal/` | SymbiYosys proofs, and the equivalence script of the skew unit against release 1.0 |
+| `formal/` | SymbiYosys proofs, and the equivalence script of the skew unit against the RTL of the long runs |
 | `doc/` | specification (reStructuredText), `interface.rst` is normative for ports and registers, `core.rst` for the calibration core's unit interfaces and cycle rules |
 | `syn/` | timing constraints |
 | `tools/` | everything that names the team's simulator, synthesis, layout and equivalence tools |
@@ -185,7 +185,7 @@ tools listed in `tools/README.rst`.
 | `make test` | the model's own tests in up to four processes, beside every test of `dv/tests/tests.toml` not marked long, under Verilator (random initial state, coverage on) and the simulator |
 | `make elab` | synthesis reads the whole design on every build and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | the seven proofs in `formal/`, each within 30 minutes |
-| `make skew-equivalence` | proves `sco_skew` at (16, 12) equal to its release 1.0 sources, read from git at run time (outside CI) |
+| `make skew-equivalence` | proves `sco_skew` at (16, 12) equal to its sources at commit `6031b72`, the RTL of the long runs, read from git at run time (outside CI) |
 | `make mutants` | the mutant table of the units whose tests pass; a mutant runs first under the simulator where its test does, and a run stops at its first failing check |
 | `make coverage` | merges the coverage data of `make test` and fails below 90% of lines or branches, on an unhit cover property or plan cover point, and on an exclusion without a reason or one that matches nothing (`dv/coverage/exclusions.toml`) |
 | `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 and the unit runs on every build (several processor-hours and up to 8 GB a job, outside CI) |
@@ -233,7 +233,7 @@ of this version and was not repeated in them (Long runs).
 | each histogram increment lands exactly once, forwarding included | proved, k-induction depth 16, base case 16 cycles, `sco_hist` at L = 8, M = 4, N = 4 | `make formal` |
 | every fault reaches freeze within 3 cycles of its source | proved, k-induction depth 6, base case 6 cycles, the fault slice of `sco_health` at L = 8, M = 4, N = 4 with every source free | `make formal` |
 | the statistics' read port grants a software read that has waited 4093 cycles before any hardware reader | proved, k-induction depth 6, base case 6 cycles, `sco_stats_port` with every request free; the same property runs as an assertion in every testbench that holds the statistics | `make formal` |
-| `sco_skew` with fill sums of W + 10 bits equal to its release 1.0 sources (W + 12 bits), read from git at run time | proved at (16, 12) by Yosys's `equiv_make`, `equiv_simple -seq 2` and `equiv_induct -seq 2`: 173,128 paired bits, 1,088 of them (the fill outputs) by `equiv_simple` and the rest by merging the logic both share, 639 s and 1.4 GB beside the lint and the unit equivalence check on two cores; with the word one bit narrower the same script at L = 8, M = 4 proved none of the 272 fill outputs by `equiv_simple` and was stopped in `equiv_induct` after 5.5 minutes in all | `make skew-equivalence` |
+| `sco_skew` with fill sums of W + 10 bits equal to its sources at commit `6031b72` (W + 12 bits), read from git at run time | proved at (16, 12) by Yosys's `equiv_make`, `equiv_simple -seq 2` and `equiv_induct -seq 2`: 173,128 paired bits, 1,088 of them (the fill outputs) by `equiv_simple` and the rest by merging the logic both share, 639 s and 1.4 GB beside the lint and the unit equivalence check on two cores; with the word one bit narrower the same script at L = 8, M = 4 proved none of the 272 fill outputs by `equiv_simple` and was stopped in `equiv_induct` after 5.5 minutes in all | `make skew-equivalence` |
 | ownership of the shadow bank, spare set and histogram RAMs while adaptation runs, each software request cleared exactly once, every APB access within its wait states | proved, k-induction depth 8, base case 8 cycles, `sco_regs` at L = 8, M = 4, N = 4 with every input free; every proved property also runs as a concurrent assertion in the testbenches | `make formal` |
 | synthesis of `sco_top`, (16, 12) | worst slack +45 ps on the estimate (met), 806,133 cells, 153,165 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 254,522 µm². Before buffering, 1139 endpoints below zero, worst −313 ps (3207 and −847 ps before the register stages on the spare port, the solver's decoded selects and the split slope product) | `make synth` |
 | synthesis of units alone | `sco_health` met with 49 ps to spare (19,969 cells), `sco_solver` with 46 ps (41,682 cells), `sco_lutpool` with 60 ps (27,397 cells), `sco_stats` with 2 ps (380,868 cells) | `make synth SYNTH_TOP=<unit>` |
@@ -370,10 +370,10 @@ Misses, each listed with its best figure after two attempts:
   900 s. Unit by unit, eight units are proved (results above). `sco_skew`
   is among them since its fill sums are sized from the bound of the pass's
   data width, 26 and 28 bits in place of 28 and 30 (`doc/datapath.rst`,
-  "Fill sums"). Its release 1.0 form, whose sign-copy bits left 186 to 544
+  "Fill sums"). Its form at commit `6031b72`, whose sign-copy bits left 186 to 544
   points open after 900 to 1,200 s, is proved equal to it at (16, 12)
-  (`make skew-equivalence`), so the long runs measured on release 1.0 hold
-  for this RTL. `sco_datapath`, which holds the skew unit, and the whole
+  (`make skew-equivalence`), so the long runs measured on that RTL hold
+  for this one. `sco_datapath`, which holds the skew unit, and the whole
   netlist have not been checked again with it.
 - Timing of the reduced layout on this version. Two runs of `make pnr` on the
   final RTL each miss by a few picoseconds: with a hold repair margin of
