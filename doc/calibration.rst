@@ -154,7 +154,7 @@ the same decision point.
        next valid window, and ``LOG_CHECK_REPEAT`` is logged
    * - 5
      - a check is pending, this window is valid and its metric is not worse
-     - confirm the commit, then continue with rows 7 to 9
+     - confirm the commit, then continue with rows 7 to 10
    * - 6
      - a check is pending and this window is invalid
      - age the check. At ``CHECK_TIMEOUT`` roll back and log
@@ -215,9 +215,10 @@ as for any change of the spare. The spare lock of a table swap ends as
 described in `Table loop`_. The proposal of the window whose decision point
 rolls back is dropped.
 
-A solver commit is fine when every kind that it changes has a step size
-shift *u* of at least ``CHECK_SHIFT`` (see `Step size`_). Software commits and
-table swaps are never fine. The metric of one window cannot tell a fine
+A solver commit is fine when the gain and skew kinds that it changes each
+have a step size shift *u* of at least ``CHECK_SHIFT`` (see `Step size`_).
+The offsets do not count, because the metric hardly sees them. Software
+commits and table swaps are never fine. The metric of one window cannot tell a fine
 commit from the one before it, because the change that such a commit makes is
 smaller than the spread of the metric between two windows. A fine commit whose
 check window has a worse metric therefore keeps its check pending, with the
@@ -244,17 +245,35 @@ shift *u* of that kind (see `Step size`_):
    residual of every included channel.
 2. For *h* = 0, 1, …, ``HALVINGS_MAX``, with *k* = F + *u* + *h*:
 
-   a. every included channel takes Δ\ :sub:`c` = ``rnd``\ (r\ :sub:`c`,
-      *k*), and every excluded channel takes Δ\ :sub:`c` = 0,
-   b. the residue −ΣΔ\ :sub:`c` is added to Δ of the lowest-numbered
+   a. every included channel takes x\ :sub:`c` = ``rnd``\ (r\ :sub:`c`,
+      *k* − 16) + ρ\ :sub:`c`, in units of 2^−16 of the coefficient, where
+      ρ\ :sub:`c` is the channel's remainder (see below) and a negative
+      shift is a shift to the left,
+   b. the mean over the included channels, ⌊Σx\ :sub:`c` / M\ :sub:`I`⌋,
+      is subtracted from x\ :sub:`c` of every included channel,
+   c. every included channel takes Δ\ :sub:`c` = ``rnd``\ (x\ :sub:`c`,
+      16), and every excluded channel takes Δ\ :sub:`c` = 0,
+   d. the residue −ΣΔ\ :sub:`c` is added to Δ of the lowest-numbered
       included channel, so that the update sums to exactly zero,
-   c. the update fits when every included channel has \|Δ\ :sub:`c`\| no
+   e. the update fits when every included channel has \|Δ\ :sub:`c`\| no
       greater than the step limit and its new value within the bound.
 
-3. The first *h* at which the update fits gives the committed update.
-   When no *h* fits, the kind keeps its active values, logs
-   ``LOG_KIND_BOUND`` with the kind in the channel field (0 offset, 1 gain,
-   2 skew) and counts a bound hit.
+3. The first *h* at which the update fits gives the committed update, and
+   every included channel's remainder becomes ρ\ :sub:`c` = x\ :sub:`c` −
+   Δ\ :sub:`c` · 2^16 when the update commits. When no *h* fits, the kind
+   keeps its active values and remainders, logs ``LOG_KIND_BOUND`` with the
+   kind in the channel field (0 offset, 1 gain, 2 skew) and counts a bound
+   hit.
+
+The remainders carry the part of each update that the coefficient's unit
+cannot hold into the next commit, so that a settled kind follows a residual
+of less than one unit per window instead of rounding it away. After step 3b
+the remainders of a kind sum to between 0 and M\ :sub:`I` − 1, and each
+remainder stays within ±(M/2 + 1) · 2^16, so 22 bits hold it. An excluded
+channel keeps its remainder. Every remainder returns to zero at reset,
+whenever the acquisition counts return to zero, at every rollback and at
+every software commit, and the remainders of a kind return to zero at its
+restart.
 
 .. list-table::
    :header-rows: 1
@@ -313,11 +332,10 @@ small: on Gaussian traffic of 512 LSB RMS from 108 MHz to 1794 MHz at W = 16,
 the tapered slot means carry 1.6 LSB RMS of random error, which at a step of
 1/16 leaves 0.29 LSB RMS and spurs near −76 dBFS.
 
-An update is rounded to the coefficient's unit, so a settled kind does not
-correct an error of less than about 2^(*u* − 1) units on traffic without
-noise. At *u* = 8 that is 0.1% of gain and 0.15 ps of skew in each channel.
-On broadband traffic the random part of the residual dithers the rounding,
-and the committed values follow the mean residual.
+An update smaller than one unit of the coefficient is carried in the
+channel's remainder (see `Limits`_) until it reaches a unit, so a settled
+kind corrects a residual error of any size at the rate of its step, on
+traffic without noise as on broadband traffic.
 
 Re-acquisition
 ~~~~~~~~~~~~~~
@@ -328,14 +346,16 @@ acquisition of the kind when its residual stays away from zero. The detector
 takes the full-step update of every included channel, d\ :sub:`c` =
 ``rnd``\ (r\ :sub:`c`, F), from the mean-removed residual of step 1 of
 `Limits`_, clamped to ±32767. Excluded channels take d\ :sub:`c` = 0. With
-S = ``RESTART_SHIFT``, each detector value a\ :sub:`c` (24 bits, signed,
-saturating) is updated as
+S = ``RESTART_SHIFT``, each detector value a\ :sub:`c` (24 bits, signed) is
+updated as
 
 .. code-block:: text
 
-   a_c = sat24(a_c + d_c − (a_c >>> S))          (>>> is an arithmetic shift)
+   a_c = a_c + d_c − (a_c >>> S)          (>>> is an arithmetic shift)
 
-so that a constant residual d gives a\ :sub:`c` = d · 2^S. The detectors of a
+so that a constant residual d gives a\ :sub:`c` = d · 2^S. Because
+\|d\ :sub:`c`\| ≤ 32767 and S ≤ 7, \|a\ :sub:`c`\| stays below 2^22 and
+never overflows. The detectors of a
 kind run only while its step size shift *u* is greater than S, and are zero
 otherwise. They update at every decision point that evaluates rows 8 to 10,
 directly or after row 5, for every kind that is enabled and not held. When
@@ -390,14 +410,17 @@ separate an interferer from in-band traffic. An interferer at exactly 3fs/8
 reads in those slots as a tone at fs/8 does, and a tone at exactly fs/8 at a
 fixed phase reads as a pattern of gain and skew errors. Every check on the
 window sums passes such a window, so the estimates of gain and skew are not
-observable there. While any bit of the exclusion mask is set in the 4-way
-build, the gain and skew kinds therefore hold at every decision point, as a
-kind held by its gating does, and ``STATUS.DEGRADED`` is set. Each of the two
+observable there. In the 4-way build, the gain and skew kinds therefore hold
+at every decision point whose window left a slot out or at which any bit of
+the exclusion mask is set, as a kind held by its gating does, and
+``STATUS.DEGRADED`` is set. The window's own set of included slots counts as
+well as the mask, because the mask can change after the window's estimates
+were made. Each of the two
 kinds logs ``LOG_KIND_DEGRADED`` when it enters this hold. Offsets and tables
 go on adapting, because a slot mean is not moved by a tone off the multiples
-of fs/M. The hold ends at the first decision point after the exclusion mask
-has cleared, and the acquisition counts of gain and skew are left as they
-were.
+of fs/M. The hold ends at the first decision point whose window had every slot
+included and at which the mask is clear, and the acquisition counts of gain
+and skew are left as they were.
 
 Table loop
 ----------
@@ -595,11 +618,11 @@ LSB, gains in 2^−17, skews in Ts/65536 and variances in (1/16 LSB)^2.
      - detector average over 2^``RESTART_SHIFT`` windows, see
        `Re-acquisition`_
    * - ``RESTART_OFFSET``
-     - 16
-     - 32
+     - 15
+     - 0
      - restart limit of the offsets, 0 turns it off
    * - ``RESTART_GAIN``
-     - 16
+     - 15
      - 512
      - restart limit of the gains, 0 turns it off
    * - ``RESTART_SKEW``

@@ -450,7 +450,7 @@ Identification, control and status
      - 7:0
      - ``MINOR``
      - RO
-     - 0x00
+     - 0x01
      - register map version, minor
    * - 0x008
      - ``BUILD``
@@ -1037,12 +1037,12 @@ any value of its width.
      - any
    * - 0x128
      - ``RESTART_OFFSET``
-     - 15:0
-     - 32
+     - 14:0
+     - 0
      - any
    * - 0x12C
      - ``RESTART_GAIN``
-     - 15:0
+     - 14:0
      - 512
      - any
    * - 0x130
@@ -1052,7 +1052,9 @@ any value of its width.
      - any
 
 ``MU_SHIFT_MAX`` holds one field per kind: bits 3:0 the offsets (reset 4),
-bits 7:4 the gains (reset 8) and bits 11:8 the skews (reset 8).
+bits 7:4 the gains (reset 8) and bits 11:8 the skews (reset 8). In register
+map version 1.0 the register held one 3-bit shift for every kind, so software
+written for that version must write the three fields.
 
 Event counters
 ~~~~~~~~~~~~~~
