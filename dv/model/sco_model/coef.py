@@ -18,6 +18,10 @@ Readings taken where the rules leave a choice:
 * A software commit of the shadow bank counts no bound hit and raises no
   ``bound_hit``. A kind that fits no halving keeps its active values.
 * The acquisition counts saturate at 65535.
+* A kind's detectors clear at every decision point at which its step size shift is not above
+  ``RESTART_SHIFT``, whether or not they update there.
+* The degraded hold of a kind follows ``KIND_EN`` as the gating's held state does, while
+  ``degraded`` (``STATUS.DEGRADED``) follows the exclusion mask alone.
 """
 from dataclasses import dataclass, field
 
@@ -39,15 +43,22 @@ ACTION_SOFTWARE = 5
 LOG_ROLLBACK_METRIC = 0x20
 LOG_ROLLBACK_TIMEOUT = 0x21
 LOG_ROLLBACK_CANCEL = 0x22
+LOG_KIND_DEGRADED = 0x1C
+LOG_RESTART = 0x1D
+LOG_CHECK_REPEAT = 0x24
 
 GAIN_CENTER = 131072
 CHECK_TIMEOUT = 4
 HALVINGS_MAX = 4
 COUNT_MAX = 15
 ACQUISITION_MAX = 65535
+DETECTOR_MAX = (1 << 23) - 1
+DETECTOR_UPDATE_MAX = 32767
+DEGRADED_KINDS = (1, 2)
 
 CFG_RESET = {
-    "kind_en": 0xF, "window_log2": 16, "mu_shift_max": 4,
+    "kind_en": 0xF, "window_log2": 16, "mu_shift_max": 0x884,
+    "check_shift": 5, "restart_shift": 4, "restart_offset": 32, "restart_gain": 512, "restart_skew": 512,
     "offset_limit": 512, "offset_step": 256, "gain_limit": 8192, "gain_step": 4096,
     "skew_limit": 8192, "skew_step": 4096,
     "plaus_offset": 256, "plaus_gain": 8192, "plaus_skew": 6554,
@@ -70,6 +81,20 @@ def rnd(value, shift):
     if shift == 0:
         return value
     return (value + (1 << (shift - 1))) >> shift
+
+
+def mu_shift_max(cfg, kind):
+    return (cfg["mu_shift_max"] >> (4 * kind)) & 0xF
+
+
+def restart_limit(cfg, kind):
+    return (cfg["restart_offset"], cfg["restart_gain"], cfg["restart_skew"])[kind]
+
+
+def detector_step(value, update, shift):
+    """One detector update, sat24(a + d - (a >>> S))."""
+    value = value + update - (value >> shift)
+    return max(-DETECTOR_MAX - 1, min(DETECTOR_MAX, value))
 
 
 def residual_spread(build, full, included_slots):
@@ -152,6 +177,8 @@ class Check:
     updated: list
     age: int = 0
     cancel: bool = False
+    fine: bool = False
+    failed: bool = False
 
 
 @dataclass
@@ -172,6 +199,9 @@ class Event:
     fault_rollbacks: bool = False
     fault_bound: bool = False
     fault_bound_kind: int = 0
+    kind_degraded: list = field(default_factory=lambda: [False] * NUM_KINDS)
+    restart: list = field(default_factory=lambda: [False] * NUM_KINDS)
+    check_repeat: bool = False
 
 
 @dataclass
@@ -205,6 +235,9 @@ class CoefUnit:
         self.rollbacks = 0
         self.held = [False] * NUM_KINDS
         self.baseline_candidate = None
+        self.detectors = [[0] * channels for _ in range(NUM_KINDS)]
+        self.degraded = False
+        self.degraded_held = [False] * NUM_KINDS
 
     # reference values
 
@@ -213,7 +246,7 @@ class CoefUnit:
 
     def step_shift(self, kind, cfg):
         count = self.acquisition[kind]
-        return min((count + 1).bit_length() - 1, cfg["mu_shift_max"])
+        return min((count + 1).bit_length() - 1, mu_shift_max(cfg, kind))
 
     def generation(self):
         """The newest token's generation as the datapath model takes it."""
@@ -270,7 +303,7 @@ class CoefUnit:
 
     def decide(self, cfg, running, frozen, window_valid, proposal, metric, retire=(),
                exclusion_changed=False, excluded=None, table_chan=None,
-               token_since_window_end=False, limits_taken=False):
+               token_since_window_end=False, limits_taken=False, degraded_mask=None):
         """Decision of one decision point, from the inputs of cycle d - 1.
 
         cfg: configuration in effect. running, frozen: adaptation runs, freeze.
@@ -283,7 +316,8 @@ class CoefUnit:
         else None. token_since_window_end: a token issued after the window's
         last accumulation frame and before cycle d. limits_taken: a shadow commit request
         waited in solve slot cycles 3584 to d - 1 and took the limiters, so rows 8 and 9 see no
-        proposal and no kind counts a bound hit.
+        proposal and no kind counts a bound hit. degraded_mask: bool per channel, the exclusion
+        mask in cycle d - 1, ``excluded`` when not given.
 
         Returns an Outcome: ``event`` (coef_event_t fields), ``generation`` of
         the token when one issues, ``limits`` per evaluated kind, and the
@@ -297,6 +331,10 @@ class CoefUnit:
         outcome = Outcome(event=event)
         shifts = [self.step_shift(kind, cfg) for kind in range(NUM_KINDS)]
         self.window = (window_valid, metric, token_since_window_end)
+        for kind in range(NUM_KINDS):
+            if shifts[kind] <= cfg["restart_shift"]:
+                self.detectors[kind] = [0] * channels
+        self.degraded_hold(cfg, excluded if degraded_mask is None else degraded_mask, event)
 
         if self.check is not None and exclusion_changed:
             self.check.cancel = True
@@ -329,6 +367,11 @@ class CoefUnit:
 
         if check is not None:
             if window_valid and check_fails(metric, check.baseline, cfg):
+                if check.fine and not check.failed:
+                    check.failed = True
+                    event.check_repeat = True
+                    event.row = 4
+                    return self.finish(outcome, token=False)
                 self.rollback(event, LOG_ROLLBACK_METRIC)
                 before = self.rollbacks
                 self.rollbacks = min(COUNT_MAX, before + 1)
@@ -352,9 +395,10 @@ class CoefUnit:
             return self.finish(outcome, token=False)
 
         updates = {}
+        restarts = []
         if proposal is not None and not limits_taken:
             for kind in range(NUM_KINDS):
-                if not (cfg["kind_en"] >> kind) & 1 or self.held[kind]:
+                if not (cfg["kind_en"] >> kind) & 1 or self.held[kind] or self.degraded_held[kind]:
                     continue
                 result = self.limit(kind, proposal.resid[kind], included,
                                     self.fraction_bits(kind), shifts[kind], cfg)
@@ -371,6 +415,8 @@ class CoefUnit:
                         event.fault_bound_kind = kind
                 if result.changes:
                     updates[kind] = result.delta
+                if self.detect(kind, result.centered, included, shifts[kind], cfg):
+                    restarts.append(kind)
         has_proposal = bool(updates)
 
         if table_chan is not None and (not self.last_commit_table or not has_proposal):
@@ -378,16 +424,42 @@ class CoefUnit:
             outcome.table_committed = table_chan
             event.row = 8
             event.action = ACTION_TABLE
-            return self.finish(outcome, token=True)
-
-        if has_proposal:
-            self.commit_coefficients(updates, baseline=metric, solver=True)
+        elif has_proposal:
+            fine = all(shifts[kind] >= cfg["check_shift"] for kind, delta in updates.items() if any(delta))
+            self.commit_coefficients(updates, baseline=metric, solver=True, fine=fine)
             event.row = 9
             event.action = ACTION_COMMIT
-            return self.finish(outcome, token=True)
+        else:
+            event.row = 10
 
-        event.row = 10
-        return self.finish(outcome, token=False)
+        # a restart follows the decision point's own action
+        for kind in restarts:
+            self.acquisition[kind] = 0
+            self.detectors[kind] = [0] * channels
+            event.restart[kind] = True
+        return self.finish(outcome, token=event.row != 10)
+
+    def degraded_hold(self, cfg, mask, event):
+        self.degraded = self.build.channels == 4 and any(mask)
+        for kind in DEGRADED_KINDS:
+            now = self.degraded and bool((cfg["kind_en"] >> kind) & 1)
+            event.kind_degraded[kind] = now and not self.degraded_held[kind]
+            self.degraded_held[kind] = now
+
+    def detect(self, kind, centered, included, shift, cfg):
+        """Updates the detectors of one kind, True when the kind restarts."""
+        restart_shift = cfg["restart_shift"]
+        if shift <= restart_shift:
+            return False
+        fraction = self.fraction_bits(kind)
+        values = self.detectors[kind]
+        for chan in range(self.build.channels):
+            update = 0
+            if included[chan]:
+                update = max(-DETECTOR_UPDATE_MAX, min(DETECTOR_UPDATE_MAX, rnd(centered[chan], fraction)))
+            values[chan] = detector_step(values[chan], update, restart_shift)
+        limit = restart_limit(cfg, kind)
+        return limit != 0 and any(abs(value) > limit << restart_shift for value in values)
 
     def finish(self, outcome, token):
         outcome.event.token = token
@@ -429,7 +501,7 @@ class CoefUnit:
         event.confirm = True
         self.check = None
 
-    def commit_coefficients(self, updates, baseline, solver):
+    def commit_coefficients(self, updates, baseline, solver, fine=False):
         # a commit that replaces a pending check keeps what is active now as last-good
         self.lastgood = self.active.copy()
         self.tblmap_lastgood = self.tblmap.copy()
@@ -441,7 +513,7 @@ class CoefUnit:
             self.shadow = self.active.copy()
         self.last_commit_table = False
         self.check = Check(table=False, chan=0, baseline=baseline, solver=solver,
-                           updated=sorted(k for k, d in updates.items() if any(d)))
+                           updated=sorted(k for k, d in updates.items() if any(d)), fine=fine)
 
     def commit_table(self, chan, baseline, solver):
         self.lastgood = self.active.copy()
@@ -455,6 +527,7 @@ class CoefUnit:
     def adaptation_started(self):
         """Adaptation starts to run in this cycle: the acquisition counts clear."""
         self.acquisition = [0] * NUM_KINDS
+        self.detectors = [[0] * self.build.channels for _ in range(NUM_KINDS)]
 
     def shadow_write(self, kind, chan, value):
         """Write of one shadow entry, value in the low bits of a 32-bit word."""

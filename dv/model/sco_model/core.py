@@ -1202,7 +1202,8 @@ class CoreModel:
                                    excluded=self.excluded(self.mask_at(period.slot(LIMITS_START))),
                                    table_chan=self.tloop.table_ready(cycle - 1),
                                    token_since_window_end=stale,
-                                   limits_taken=self._limiters_taken(cycle, period))
+                                   limits_taken=self._limiters_taken(cycle, period),
+                                   degraded_mask=self.excluded(self.mask_at(cycle - 1)))
         event = outcome.event
         if table_check and event.confirm:
             self.lock_changes.append(cycle)

@@ -675,7 +675,7 @@ def status_word(core, cycle, first):
     waiting = core.requests.any() or tuple(int(bit) for bit in core.ctrl["bypass"]) != tuple(
         int(bit) for bit in core.coef.bypass)
 
-    word = (bypass << 12 | phase << 8 | int(hist_busy) << 7 | table_busy << 6 | solver << 5
+    word = (bypass << 12 | int(core.coef.degraded) << 11 | phase << 8 | int(hist_busy) << 7 | table_busy << 6 | solver << 5
             | int(flight) << 4 | int(waiting) << 3 | int(core.coef.check_pending) << 2
             | int(bool(faults)) << 1 | int(running))
     return word & mask, mask

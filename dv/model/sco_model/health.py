@@ -19,10 +19,13 @@ LOG_EXCLUDE_STUCK = 0x18
 LOG_EXCLUDE_DEAD = 0x19
 LOG_KIND_HOLD = 0x1A
 LOG_KIND_BOUND = 0x1B
+LOG_KIND_DEGRADED = 0x1C
+LOG_RESTART = 0x1D
 LOG_ROLLBACK_METRIC = 0x20
 LOG_ROLLBACK_TIMEOUT = 0x21
 LOG_ROLLBACK_CANCEL = 0x22
 LOG_TABLE_RETIRE = 0x23
+LOG_CHECK_REPEAT = 0x24
 LOG_FAULT_ROLLBACKS = 0x30
 LOG_FAULT_BOUND = 0x31
 LOG_FAULT_ARITHMETIC = 0x32
@@ -279,13 +282,17 @@ class EventLog:
         window = 0
         exclusion = 1
         hold = exclusion + channels
-        bound = hold + NUM_KINDS
-        rollback = bound + NUM_KINDS
-        retire = rollback + 1
+        degraded = hold + NUM_KINDS
+        bound = degraded + NUM_KINDS
+        restart = bound + NUM_KINDS
+        rollback = restart + NUM_KINDS
+        repeat = rollback + 1
+        retire = repeat + 1
         run = retire + channels
         fault = run + 1
-        return dict(window=window, exclusion=exclusion, hold=hold, bound=bound, rollback=rollback,
-                    retire=retire, run=run, fault=fault)
+        return dict(window=window, exclusion=exclusion, hold=hold, degraded=degraded, bound=bound,
+                    restart=restart, rollback=rollback, repeat=repeat, retire=retire, run=run,
+                    fault=fault)
 
     def raise_event(self, cycle, key, code, chan=0):
         self.arrivals.setdefault(cycle, []).append((key, code, chan))
@@ -299,10 +306,18 @@ class EventLog:
             if event.kind_hold[kind]:
                 self.raise_event(cycle, keys["hold"] + kind, LOG_KIND_HOLD, kind)
         for kind in range(NUM_KINDS):
+            if event.kind_degraded[kind]:
+                self.raise_event(cycle, keys["degraded"] + kind, LOG_KIND_DEGRADED, kind)
+        for kind in range(NUM_KINDS):
             if event.bound_hit[kind]:
                 self.raise_event(cycle, keys["bound"] + kind, LOG_KIND_BOUND, kind)
+        for kind in range(NUM_KINDS):
+            if event.restart[kind]:
+                self.raise_event(cycle, keys["restart"] + kind, LOG_RESTART, kind)
         if event.rollback:
             self.raise_event(cycle, keys["rollback"], event.rollback_code, event.rollback_chan)
+        if event.check_repeat:
+            self.raise_event(cycle, keys["repeat"], LOG_CHECK_REPEAT, 0)
         for chan, retired in enumerate(event.retire or []):
             if retired:
                 self.raise_event(cycle, keys["retire"] + chan, LOG_TABLE_RETIRE, chan)
