@@ -83,7 +83,7 @@ class Register:
 CONFIG = (
     ("KIND_EN", 0x080, 3, 0xF, None),
     ("WINDOW_LOG2", 0x084, 4, 16, (10, 18)),
-    ("MU_SHIFT_MAX", 0x088, 2, 4, None),
+    ("MU_SHIFT_MAX", 0x088, 11, 0x884, None),
     ("OFFSET_LIMIT", 0x08C, 15, 512, None),
     ("OFFSET_STEP", 0x090, 15, 256, None),
     ("GAIN_LIMIT", 0x094, 15, 8192, None),
@@ -111,6 +111,11 @@ CONFIG = (
     ("SMOOTH_SHIFT", 0x0EC, 2, 2, (1, 7)),
     ("DISTINCT_MIN", 0x0F0, 14, None, None),
     ("RAIL_SHIFT", 0x0F4, 4, 6, None),
+    ("CHECK_SHIFT", 0x120, 3, 5, None),
+    ("RESTART_SHIFT", 0x124, 2, 4, None),
+    ("RESTART_OFFSET", 0x128, 15, 32, None),
+    ("RESTART_GAIN", 0x12C, 15, 512, None),
+    ("RESTART_SKEW", 0x130, 14, 512, None),
 )
 
 COUNTERS = ("WINDOW_COUNT", "INVALID_COUNT", "COMMIT_COUNT", "TABLE_COUNT", "ROLLBACK_COUNT",
@@ -142,7 +147,8 @@ def register_map(build):
                                  Field("BYPASS_LUT", 4, 4, RW), Field("ADAPT_EN", 0, 0, RW)]),
         Register(0x014, "CMD", [Field("OVR_CLEAR", 3, 3, WO), Field("COUNT_CLEAR", 2, 2, WO),
                                 Field("FAULT_CLEAR", 1, 1, WO), Field("COMMIT", 0, 0, RW1S)]),
-        Register(0x018, "STATUS", [Field("BYPASS", 14, 12, RO), Field("PHASE", 10, 8, RO, 1),
+        Register(0x018, "STATUS", [Field("BYPASS", 14, 12, RO), Field("DEGRADED", 11, 11, RO),
+                                   Field("PHASE", 10, 8, RO, 1),
                                    Field("HIST_BUSY", 7, 7, RO), Field("TABLE_BUSY", 6, 6, RO),
                                    Field("SOLVER_BUSY", 5, 5, RO), Field("TOKEN_FLIGHT", 4, 4, RO),
                                    Field("TOKEN_WAIT", 3, 3, RO), Field("CHECK_PENDING", 2, 2, RO),
@@ -166,6 +172,10 @@ def register_map(build):
             reset, legal = n + 8, (n + 4, 22)
         elif name == "DISTINCT_MIN":
             reset = 1 << (n - 1)
+        if name == "MU_SHIFT_MAX":
+            registers.append(Register(offset, name, [Field(kind, 4 * index + 3, 4 * index, RW, reset >> (4 * index) & 0xF)
+                                                     for index, kind in enumerate(("OFFSET", "GAIN", "SKEW"))]))
+            continue
         registers.append(one(offset, name, msb, 0, RW, reset, legal))
     for index, name in enumerate(COUNTERS):
         registers.append(one(0x100 + 4 * index, name, 31, 0, RO))
