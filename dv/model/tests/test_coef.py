@@ -129,18 +129,21 @@ def test_gain_bound_is_centered():
     assert result.halving == 1 and result.delta[1] == 51
 
 
-@pytest.mark.parametrize("mu_shift_max", range(8))
-def test_step_shift_follows_acquisition_count(mu_shift_max):
+@pytest.mark.parametrize("kind", [KIND_OFFSET, KIND_GAIN, KIND_SKEW])
+@pytest.mark.parametrize("field", [0, 1, 4, 8, 15])
+def test_step_shift_follows_acquisition_count(kind, field):
     unit = CoefUnit(BUILD)
-    cfg = config(mu_shift_max=mu_shift_max)
-    for count in (0, 1, 2, 3, 7, 8, 100, 1000):
-        unit.acquisition[KIND_SKEW] = count
-        want = min((count + 1).bit_length() - 1, mu_shift_max)
-        assert unit.step_shift(KIND_SKEW, cfg) == want
+    others = 0x777 & ~(0xF << (4 * kind))
+    cfg = config(mu_shift_max=others | field << (4 * kind))
+    fraction = unit.fraction_bits(kind)
+    for count in (0, 1, 2, 3, 7, 8, 100, 1000, 65535):
+        unit.acquisition[kind] = count
+        want = min((count + 1).bit_length() - 1, field)
+        assert unit.step_shift(kind, cfg) == want
         resid = [0] * M
-        resid[1] = 1 << (4 + want)
-        resid[2] = -(1 << (4 + want))
-        result = unit.limit(KIND_SKEW, resid, [True] * M, 4, want, cfg)
+        resid[1] = 1 << (fraction + want)
+        resid[2] = -(1 << (fraction + want))
+        result = unit.limit(kind, resid, [True] * M, fraction, want, cfg)
         assert result.delta[1] == 1 and result.delta[2] == -1
 
 
