@@ -1,23 +1,15 @@
 import pytest
 
-from sco_model.build import Build
 from sco_model.coef import (ACTION_COMMIT, ACTION_NONE, ACTION_ROLLBACK, ACTION_TABLE, CHECK_TIMEOUT,
-                            KIND_GAIN, KIND_SKEW, LOG_ROLLBACK_METRIC, LOG_ROLLBACK_TIMEOUT, CoefUnit,
-                            cfg_reset)
+                            KIND_GAIN, KIND_SKEW, LOG_ROLLBACK_METRIC, LOG_ROLLBACK_TIMEOUT, CoefUnit)
 from sco_model.health import LOG_CHECK_REPEAT, EventLog
 from sco_model.solver import Proposal
 
-BUILD = Build(16, 12)
-M = 16
+from test_coef import BUILD, M, config
+
 BASELINE = 1000
 WORSE = 2000
 BETTER = 900
-
-
-def config(**changes):
-    cfg = cfg_reset(BUILD.code_width)
-    cfg.update(changes)
-    return cfg
 
 
 def proposal(skew=0, gain=0):

@@ -1,19 +1,10 @@
 import pytest
 
-from sco_model.build import Build
-from sco_model.coef import (DETECTOR_MAX, KIND_GAIN, KIND_OFFSET, KIND_SKEW, CoefUnit, cfg_reset,
-                            detector_step)
+from sco_model.coef import DETECTOR_MAX, KIND_GAIN, KIND_OFFSET, KIND_SKEW, CoefUnit, detector_step
 from sco_model.health import LOG_RESTART, EventLog
 from sco_model.solver import Proposal
 
-BUILD = Build(16, 12)
-M = 16
-
-
-def config(**changes):
-    cfg = cfg_reset(BUILD.code_width)
-    cfg.update(changes)
-    return cfg
+from test_coef import BUILD, M, config
 
 
 def skew_proposal(value):
