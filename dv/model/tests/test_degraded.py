@@ -1,10 +1,12 @@
 import pytest
 
 from sco_model.build import Build
+from sco_model.cases import build_case
 from sco_model.coef import (ACTION_COMMIT, ACTION_TABLE, KIND_GAIN, KIND_OFFSET, KIND_SKEW,
                             LOG_ROLLBACK_CANCEL, CoefUnit, Event, cfg_reset)
 from sco_model.health import (FAULT_BOUND, LOG_CHECK_REPEAT, LOG_FAULT_BOUND, LOG_KIND_BOUND, LOG_KIND_DEGRADED,
                               LOG_KIND_HOLD, LOG_RESTART, LOG_TABLE_RETIRE, LOG_WINDOW_GAP, EventLog)
+from sco_model.core_top import status_word
 from sco_model.regs import RegisterModel
 from sco_model.solver import Proposal
 
@@ -157,3 +159,46 @@ def test_log_order_with_the_new_codes():
         (35, LOG_KIND_BOUND, 0), (36, LOG_RESTART, 0), (37, LOG_RESTART, 2), (38, LOG_ROLLBACK_CANCEL, 0),
         (39, LOG_CHECK_REPEAT, 0), (40, LOG_TABLE_RETIRE, 1), (41, LOG_FAULT_BOUND, 0)]
     assert (LOG_KIND_DEGRADED, LOG_RESTART, LOG_CHECK_REPEAT) == (0x1C, 0x1D, 0x24)
+
+
+# closed loop
+
+TONES = {"kind": "multitone", "frequencies_mhz": [137.0, 571.0, 1013.0, 1447.0], "level_dbfs": -18.0,
+         "phases": [0.3, 1.9, 4.1, 5.2]}
+
+
+def loop_case(build, release):
+    steps = [{"do": "cfg", "window_log2": 10}, {"do": "ctrl", "adapt_en": True},
+             {"do": "windows", "count": 3, "signal": TONES},
+             {"do": "plant", "stuck": [[1, 100]]}, {"do": "windows", "count": 3}]
+    if release:
+        # the stuck run must leave the ingress before the clear, or the channel is excluded again
+        steps += [{"do": "plant", "release": [1]}, {"do": "windows", "count": 1}, {"do": "xclear", "mask": 2},
+                  {"do": "windows", "count": 3}]
+    spec = {"name": "degraded", "level": "core", "seed": 11, "step": steps,
+            "plant": {"gain_error": [0.0005, 0.0, -0.0004, 0.0003], "offset_lsb": [0.3, 0.0, -0.25, 0.2],
+                      "noise_lsb": 0.3}}
+    return build_case(build, spec).core
+
+
+def test_closed_loop_entry_log_and_status():
+    core = loop_case(FOUR, release=False)
+    written = [(code, chan) for _, code, chan, _ in core.log.written]
+    assert written.count((LOG_KIND_DEGRADED, 1)) == 1 and written.count((LOG_KIND_DEGRADED, 2)) == 1
+    assert written.index((0x18, 1)) < written.index((LOG_KIND_DEGRADED, 1)) < written.index((LOG_KIND_DEGRADED, 2))
+    entry = next(index for index, record in enumerate(core.windows) if record.outcome.event.kind_degraded[1])
+    for record in core.windows[entry:]:
+        assert set(record.outcome.limits) <= {KIND_OFFSET}
+    word, known = status_word(core, core.cycle, 0)
+    assert known >> 11 & 1 and word >> 11 & 1
+
+
+def test_closed_loop_exit_and_other_builds():
+    core = loop_case(FOUR, release=True)
+    events = [record.outcome.event for record in core.windows]
+    assert sum(event.kind_degraded[1] for event in events) == 1 and not core.coef.degraded
+    cleared = [index for index, record in enumerate(core.windows) if set(record.outcome.limits) >= {KIND_GAIN}]
+    assert cleared and cleared[-1] == len(core.windows) - 1
+    assert not status_word(core, core.cycle, 0)[0] >> 11 & 1
+    core = loop_case(Build(8, 12), release=False)
+    assert LOG_KIND_DEGRADED not in [code for _, code, _, _ in core.log.written] and not core.coef.degraded
