@@ -191,17 +191,18 @@ These rules settle what :doc:`calibration` leaves to the implementation:
   restart is registered with the outcome of the decision point.
 * The check state holds whether the pending commit is fine and whether its
   check has failed once. Both clear at every commit.
-* A kind is under the degraded hold when it is enabled in ``KIND_EN``, as for
-  the gating, and ``LOG_KIND_DEGRADED`` is raised when a kind goes from not
-  under it to under it. ``STATUS.DEGRADED`` shows whether the mask in cycle
-  *d* − 1 of the latest decision point had a bit set, from cycle *d* on,
-  whatever ``KIND_EN`` holds.
+* A kind is under the degraded hold when the mask has a bit set and the kind
+  is enabled in ``KIND_EN``, as for the gating, and ``LOG_KIND_DEGRADED`` is
+  raised when a kind goes from not under it to under it. ``STATUS.DEGRADED``
+  shows whether the mask in cycle *d* − 1 of the latest decision point had a
+  bit set, from cycle *d* on and whatever ``KIND_EN`` holds. It stays 0 in the
+  other builds.
 * A kind's detector values clear at every decision point at which its step
   size shift, from the counts in cycle 3584, is not greater than
   ``RESTART_SHIFT``, whether or not the detectors update there.
-* A commit is fine when the step size shifts that its limits used (the counts
-  in cycle 3584) are all at least ``CHECK_SHIFT``. A repeated check takes
-  row 4 with no action and no token.
+* A solver commit is fine when the step size shift that its limits used for
+  every kind it changes (from the counts in cycle 3584) is at least
+  ``CHECK_SHIFT``. A repeated check takes row 4 with no action and no token.
 * The consecutive rollback count saturates at 15, and ``fault_rollbacks`` is
   raised when it becomes equal to ``FAULT_ROLLBACKS``.
 * An acquisition count increments when a solver commit whose update changed
