@@ -238,10 +238,13 @@ package sco_pkg;
     LOG_EXCLUDE_DEAD       = 6'h19,
     LOG_KIND_HOLD          = 6'h1a,
     LOG_KIND_BOUND         = 6'h1b,
+    LOG_KIND_DEGRADED      = 6'h1c,
+    LOG_RESTART            = 6'h1d,
     LOG_ROLLBACK_METRIC    = 6'h20,
     LOG_ROLLBACK_TIMEOUT   = 6'h21,
     LOG_ROLLBACK_CANCEL    = 6'h22,
     LOG_TABLE_RETIRE       = 6'h23,
+    LOG_CHECK_REPEAT       = 6'h24,
     LOG_FAULT_ROLLBACKS    = 6'h30,
     LOG_FAULT_BOUND        = 6'h31,
     LOG_FAULT_ARITHMETIC   = 6'h32,
@@ -306,7 +309,7 @@ package sco_pkg;
   typedef struct packed {
     logic [3:0]  kind_en;
     logic [4:0]  window_log2;
-    logic [2:0]  mu_shift_max;
+    logic [2:0][3:0] mu_shift_max;
     logic [15:0] offset_limit;
     logic [15:0] offset_step;
     logic [15:0] gain_limit;
@@ -334,6 +337,11 @@ package sco_pkg;
     logic [2:0]  smooth_shift;
     logic [14:0] distinct_min;
     logic [4:0]  rail_shift;
+    logic [3:0]  check_shift;
+    logic [2:0]  restart_shift;
+    logic [15:0] restart_offset;
+    logic [15:0] restart_gain;
+    logic [14:0] restart_skew;
   } cal_cfg_t;
 
   typedef struct packed {
@@ -399,7 +407,10 @@ package sco_pkg;
     logic                      token_sw;
     logic                      confirm;
     logic [NUM_COEF_KINDS-1:0] kind_hold;
+    logic [NUM_COEF_KINDS-1:0] kind_degraded;
     logic [NUM_COEF_KINDS-1:0] bound_hit;
+    logic [NUM_COEF_KINDS-1:0] restart;
+    logic                      check_repeat;
     logic                      rollback;
     log_code_e                 rollback_code;
     chan_t                     rollback_chan;
@@ -446,6 +457,7 @@ package sco_pkg;
     logic                      running;
     logic                      frozen;
     logic                      check_pending;
+    logic                      degraded;
     logic                      token_flight;
     logic                      token_wait;
     logic                      solver_busy;
@@ -578,7 +590,7 @@ package sco_pkg;
     cal_cfg_t cfg;
     cfg.kind_en         = 4'hf;
     cfg.window_log2     = 5'd16;
-    cfg.mu_shift_max    = 3'd4;
+    cfg.mu_shift_max    = 12'h884;
     cfg.offset_limit    = 16'd512;
     cfg.offset_step     = 16'd256;
     cfg.gain_limit      = 16'd8192;
@@ -606,6 +618,11 @@ package sco_pkg;
     cfg.smooth_shift    = 3'd2;
     cfg.distinct_min    = 15'(1 << (CODE_WIDTH - 1));
     cfg.rail_shift      = 5'd6;
+    cfg.check_shift     = 4'd5;
+    cfg.restart_shift   = 3'd4;
+    cfg.restart_offset  = 16'd32;
+    cfg.restart_gain    = 16'd512;
+    cfg.restart_skew    = 15'd512;
     return cfg;
   endfunction
 

@@ -21,7 +21,7 @@ module sco_regs_config
   localparam int unsigned FIELD_W[NUM_CFG] = '{
       4,
       5,
-      3,
+      12,
       16,
       16,
       16,
@@ -48,7 +48,12 @@ module sco_regs_config
       16,
       3,
       15,
-      5
+      5,
+      4,
+      3,
+      16,
+      16,
+      15
   };
   localparam int unsigned INDEX_WINDOW_LOG2 = 1;
   localparam int unsigned INDEX_FAULT_ROLLBACKS = 22;

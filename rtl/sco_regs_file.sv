@@ -130,8 +130,18 @@ module sco_regs_file
   logic [              3:0] field_stat;
   logic [              1:0] spare_actions;
 
-  assign cfg_index = CFG_INDEX_W'((addr_i - ADDR_CFG_FIRST) >> 2);
-  assign cfg_hit = addr_i >= ADDR_CFG_FIRST && addr_i < ADDR_CFG_FIRST + addr_t'(4 * NUM_CFG);
+  // configuration in two address groups, one index space in the order of cal_cfg_t
+  logic                     cfg_low_hit;
+  logic                     cfg_high_hit;
+
+  assign cfg_low_hit = addr_i >= ADDR_CFG_FIRST
+      && addr_i < ADDR_CFG_FIRST + addr_t'(4 * NUM_CFG_LOW);
+  assign cfg_high_hit = addr_i >= ADDR_CFG_HIGH_FIRST
+      && addr_i < ADDR_CFG_HIGH_FIRST + addr_t'(4 * (NUM_CFG - NUM_CFG_LOW));
+  assign cfg_hit = cfg_low_hit || cfg_high_hit;
+  assign cfg_index = cfg_high_hit
+      ? CFG_INDEX_W'(((addr_i - ADDR_CFG_HIGH_FIRST) >> 2) + addr_t'(NUM_CFG_LOW))
+      : CFG_INDEX_W'((addr_i - ADDR_CFG_FIRST) >> 2);
   assign count_index = COUNT_INDEX_W'((addr_i - ADDR_COUNT_FIRST) >> 2);
   assign count_hit      = addr_i >= ADDR_COUNT_FIRST
       && addr_i < ADDR_COUNT_FIRST + addr_t'(4 * NUM_COUNTERS);
@@ -242,6 +252,7 @@ module sco_regs_file
           rdata[14]   = generation_i.bypass.skew;
           rdata[13]   = generation_i.bypass.ogain;
           rdata[12]   = generation_i.bypass.lut;
+          rdata[11]   = status_i.degraded;
           rdata[10:8] = status_i.phase;
           rdata[7]    = hist_busy_i || capture_busy_i;
           rdata[6]    = table_busy_i;

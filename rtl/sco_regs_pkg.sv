@@ -30,9 +30,11 @@ package sco_regs_pkg;
   localparam addr_t ADDR_MAP_ACTIVE1 = 16'h006C;
   localparam addr_t ADDR_MAP_APPLY = 16'h0070;
 
-  // calibration configuration, one register a value from 0x080 to 0x0F4
+  // calibration configuration, one register a value from 0x080 to 0x0F4 and from 0x120 to 0x130
   localparam addr_t ADDR_CFG_FIRST = 16'h0080;
-  localparam int unsigned NUM_CFG = 30;
+  localparam addr_t ADDR_CFG_HIGH_FIRST = 16'h0120;
+  localparam int unsigned NUM_CFG_LOW = 30;
+  localparam int unsigned NUM_CFG = 35;
 
   // event counters
   localparam addr_t ADDR_COUNT_FIRST = 16'h0100;

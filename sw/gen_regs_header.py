@@ -29,7 +29,7 @@ REGISTERS = [
     ("CMD", 0x014, [("OVR_CLEAR", 3, 3, "WO", 0), ("COUNT_CLEAR", 2, 2, "WO", 0),
                     ("FAULT_CLEAR", 1, 1, "WO", 0), ("COMMIT", 0, 0, "RW1S", 0)]),
     ("STATUS", 0x018, [("BYPASS", 14, 12, "RO", 0), ("PHASE", 10, 8, "RO", 1),
-                       ("HIST_BUSY", 7, 7, "RO", 0), ("TABLE_BUSY", 6, 6, "RO", 0),
+                       ("DEGRADED", 11, 11, "RO", 0), ("HIST_BUSY", 7, 7, "RO", 0), ("TABLE_BUSY", 6, 6, "RO", 0),
                        ("SOLVER_BUSY", 5, 5, "RO", 0), ("TOKEN_FLIGHT", 4, 4, "RO", 0),
                        ("TOKEN_WAIT", 3, 3, "RO", 0), ("CHECK_PENDING", 2, 2, "RO", 0),
                        ("FROZEN", 1, 1, "RO", 0), ("RUNNING", 0, 0, "RO", 0)]),
@@ -52,7 +52,7 @@ REGISTERS = [
 CONFIG = [
     ("KIND_EN", 4, 0xF, None, None),
     ("WINDOW_LOG2", 5, 16, 10, 18),
-    ("MU_SHIFT_MAX", 3, 4, None, None),
+    ("MU_SHIFT_MAX", 12, 0x884, None, None),
     ("OFFSET_LIMIT", 16, 512, None, None),
     ("OFFSET_STEP", 16, 256, None, None),
     ("GAIN_LIMIT", 16, 8192, None, None),
@@ -82,6 +82,15 @@ CONFIG = [
     ("RAIL_SHIFT", 5, 6, None, None),
 ]
 
+# the step schedule and check, from 0x120
+CONFIG_HIGH = [
+    ("CHECK_SHIFT", 4, 5, None, None),
+    ("RESTART_SHIFT", 3, 4, None, None),
+    ("RESTART_OFFSET", 16, 32, None, None),
+    ("RESTART_GAIN", 16, 512, None, None),
+    ("RESTART_SKEW", 15, 512, None, None),
+]
+
 COUNTERS = ["WINDOW_COUNT", "INVALID_COUNT", "COMMIT_COUNT", "TABLE_COUNT", "ROLLBACK_COUNT",
             "TOKEN_COUNT", "OVERRUN_COUNT", "PARITY_COUNT"]
 
@@ -89,6 +98,8 @@ OVR_COUNT_OFFSET = 0x180
 
 REGISTERS += [(name, 0x080 + 4 * index, [("VALUE", width - 1, 0, "RW", reset)])
               for index, (name, width, reset, _, _) in enumerate(CONFIG)]
+REGISTERS += [(name, 0x120 + 4 * index, [("VALUE", width - 1, 0, "RW", reset)])
+              for index, (name, width, reset, _, _) in enumerate(CONFIG_HIGH)]
 REGISTERS += [(name, 0x100 + 4 * index, [("COUNT", 31, 0, "RO", 0)])
               for index, name in enumerate(COUNTERS)]
 REGISTERS += [
@@ -166,7 +177,7 @@ def render():
         "",
         "/* legal values of the configuration registers */",
     ]
-    for name, _, _, low, high in CONFIG:
+    for name, _, _, low, high in CONFIG + CONFIG_HIGH:
         if low is not None:
             lines.append(f"#define SCO_{name}_MIN {low}u")
             lines.append(f"#define SCO_{name}_MAX {high}u")
