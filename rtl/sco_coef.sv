@@ -39,7 +39,8 @@ module sco_coef
     output logic                           token_wait_o,
     output logic                           sw_commit_o,
     output logic                           swap_confirm_o,
-    output chan_t                          swap_chan_o
+    output chan_t                          swap_chan_o,
+    output logic                           degraded_o
 );
 
   localparam int unsigned FLIGHT_W = $clog2(SW_TOKEN_GUARD + 1);
@@ -48,6 +49,7 @@ module sco_coef
   localparam int unsigned SW_GUARD_FIRST = SOLVE_FRAMES - 1 - SW_TOKEN_GUARD - 1;
   localparam int unsigned ACQ_MAX = (1 << ACQ_W) - 1;
   localparam int unsigned THRESHOLD_W = METRIC_W + 2;
+  localparam logic DEGRADED_BUILD = NUM_CHANNELS == 4;
 
   typedef logic [3:0] count4_t;
   typedef logic [ACQ_W-1:0] acq_t;
@@ -62,6 +64,9 @@ module sco_coef
   count4_t     [NUM_COEF_KINDS-1:0] bounds_q;
   logic        [NUM_COEF_KINDS-1:0] held_q;
   acq_t        [NUM_COEF_KINDS-1:0] acq_q;
+  logic                             degraded_q;
+  logic        [NUM_COEF_KINDS-1:0] degraded_held_q;
+  logic        [       SHIFT_W-1:0] limit_shift_q   [NUM_COEF_KINDS];
   logic                             last_table_q;
   logic        [  NUM_CHANNELS-1:0] retire_q;
   logic        [  NUM_CHANNELS-1:0] excluded_q;
@@ -142,8 +147,8 @@ module sco_coef
           mu_shift[kind] = SHIFT_W'(bit_index);
         end
       end
-      if (mu_shift[kind] > SHIFT_W'(cfg_i.mu_shift_max)) begin
-        mu_shift[kind] = SHIFT_W'(cfg_i.mu_shift_max);
+      if (mu_shift[kind] > SHIFT_W'(cfg_i.mu_shift_max[kind])) begin
+        mu_shift[kind] = SHIFT_W'(cfg_i.mu_shift_max[kind]);
       end
     end
   end
@@ -165,6 +170,9 @@ module sco_coef
   logic       [NUM_COEF_KINDS-1:0] limit_fit;
   logic       [NUM_COEF_KINDS-1:0] limit_changed;
   value_vec_t [NUM_COEF_KINDS-1:0] limit_result;
+  logic       [NUM_COEF_KINDS-1:0] full_valid;
+  chan_t      [NUM_COEF_KINDS-1:0] full_chan;
+  full_t      [NUM_COEF_KINDS-1:0] full_delta;
 
   logic                            commit_waiting;
   logic                            commit_limits;
@@ -183,9 +191,10 @@ module sco_coef
   assign sw_start = commit_limits && (sw_state_q == SW_IDLE || decided_q);
   assign software_mode = !solver_start;
 
-  logic [LIMIT_W-1:0] step_cfg [NUM_COEF_KINDS];
+  logic [LIMIT_W-1:0] step_cfg[NUM_COEF_KINDS];
   logic [LIMIT_W-1:0] limit_cfg[NUM_COEF_KINDS];
   logic [SHIFT_W-1:0] frac_bits[NUM_COEF_KINDS];
+  logic [LIMIT_W-1:0] restart_cfg[NUM_COEF_KINDS];
 
   always_comb begin
     step_cfg[KIND_OFFSET]  = cfg_i.offset_step;
@@ -197,31 +206,62 @@ module sco_coef
     frac_bits[KIND_OFFSET] = SHIFT_W'(OFFSET_FRAC);
     frac_bits[KIND_GAIN]   = SHIFT_W'(GAIN_RESID_FRAC);
     frac_bits[KIND_SKEW]   = SHIFT_W'(SKEW_RESID_FRAC);
+    restart_cfg[KIND_OFFSET] = cfg_i.restart_offset;
+    restart_cfg[KIND_GAIN] = cfg_i.restart_gain;
+    restart_cfg[KIND_SKEW] = LIMIT_W'(cfg_i.restart_skew);
   end
+
+  // re-acquisition detectors, updated at the decision point from the first solver pass
+  logic        [NUM_COEF_KINDS-1:0] detect_run;
+  logic        [NUM_COEF_KINDS-1:0] detect_clear;
+  logic        [NUM_COEF_KINDS-1:0] detect_update;
+  logic        [NUM_COEF_KINDS-1:0] detect_exceed;
+  detect_vec_t [NUM_COEF_KINDS-1:0] detect_value;
 
   for (genvar kind = 0; kind < NUM_COEF_KINDS; kind++) begin : g_limits
     localparam int unsigned RANGE = (kind == KIND_OFFSET) ? OFFSET_RANGE
         : (kind == KIND_GAIN) ? GAIN_RANGE : SKEW_RANGE;
+    localparam int unsigned FRAC = (kind == KIND_OFFSET) ? OFFSET_FRAC
+        : (kind == KIND_GAIN) ? GAIN_RESID_FRAC : SKEW_RESID_FRAC;
 
     sco_coef_limits #(
-        .RANGE(RANGE)
+        .RANGE(RANGE),
+        .FRAC (FRAC)
     ) u_limits (
         .clk_i,
         .rst_ni,
-        .start_i   (solver_start || sw_start),
-        .software_i(software_mode),
-        .shift_i   (software_mode ? '0 : frac_bits[kind] + mu_shift[kind]),
-        .resid_i   (proposal_i.resid[kind]),
-        .target_i  (shadow_value[kind]),
-        .value_i   (active_value[kind]),
-        .included_i(~excluded_i),
-        .step_i    (step_cfg[kind]),
-        .limit_i   (limit_cfg[kind]),
-        .busy_o    (limit_busy[kind]),
-        .done_o    (limit_done[kind]),
-        .fit_o     (limit_fit[kind]),
-        .changed_o (limit_changed[kind]),
-        .result_o  (limit_result[kind])
+        .start_i     (solver_start || sw_start),
+        .software_i  (software_mode),
+        .shift_i     (software_mode ? '0 : frac_bits[kind] + mu_shift[kind]),
+        .resid_i     (proposal_i.resid[kind]),
+        .target_i    (shadow_value[kind]),
+        .value_i     (active_value[kind]),
+        .included_i  (~excluded_i),
+        .step_i      (step_cfg[kind]),
+        .limit_i     (limit_cfg[kind]),
+        .busy_o      (limit_busy[kind]),
+        .done_o      (limit_done[kind]),
+        .fit_o       (limit_fit[kind]),
+        .changed_o   (limit_changed[kind]),
+        .result_o    (limit_result[kind]),
+        .full_valid_o(full_valid[kind]),
+        .full_chan_o (full_chan[kind]),
+        .full_delta_o(full_delta[kind])
+    );
+
+    sco_coef_detect u_detect (
+        .clk_i,
+        .rst_ni,
+        .start_i     (solver_start),
+        .full_valid_i(full_valid[kind]),
+        .full_chan_i (full_chan[kind]),
+        .full_delta_i(full_delta[kind]),
+        .shift_i     (cfg_i.restart_shift),
+        .limit_i     (restart_cfg[kind]),
+        .clear_i     (detect_clear[kind]),
+        .update_i    (detect_update[kind]),
+        .exceed_o    (detect_exceed[kind]),
+        .value_o     (detect_value[kind])
     );
   end
 
@@ -277,18 +317,36 @@ module sco_coef
   logic                      exclusion_changed;
   logic [NUM_COEF_KINDS-1:0] kind_live;
   logic [NUM_COEF_KINDS-1:0] kind_take;
+  logic [NUM_COEF_KINDS-1:0] kind_fine;
   logic                      has_proposal;
+  logic                      degraded_now;
+  logic [NUM_COEF_KINDS-1:0] degraded_hold;
+  logic [NUM_COEF_KINDS-1:0] detect_idle;
 
   assign window_valid      = verdict_i.done && verdict_i.valid;
   assign retire_now        = retire_q | parity_chan_i;
   assign retire_any        = |retire_now;
   assign exclusion_changed = exc_changed_q || excluded_i != excluded_q;
 
+  // gain and skew of the 4-way build hold while a channel is excluded
+  assign degraded_now      = DEGRADED_BUILD && excluded_i != '0;
+
+  // a fine commit whose check has not failed yet is checked once more
+  logic repeat_check;
+
+  assign repeat_check = check_q.fine && !check_q.failed;
+
   always_comb begin
+    degraded_hold            = '0;
+    degraded_hold[KIND_GAIN] = degraded_now && cfg_i.kind_en[KIND_GAIN];
+    degraded_hold[KIND_SKEW] = degraded_now && cfg_i.kind_en[KIND_SKEW];
     for (int kind = 0; kind < NUM_COEF_KINDS; kind++) begin
-      kind_live[kind] = cfg_i.kind_en[kind] && !proposal_i.held[kind] && solver_valid_q
-          && !commit_limits;
+      kind_live[kind] = cfg_i.kind_en[kind] && !proposal_i.held[kind] && !degraded_hold[kind]
+          && solver_valid_q && !commit_limits;
       kind_take[kind] = kind_live[kind] && limit_fit[kind] && limit_changed[kind];
+      kind_fine[kind] = !kind_take[kind] || limit_shift_q[kind] >= SHIFT_W'(cfg_i.check_shift);
+      detect_run[kind] = limit_shift_q[kind] > SHIFT_W'(cfg_i.restart_shift);
+      detect_idle[kind] = mu_shift[kind] <= SHIFT_W'(cfg_i.restart_shift);
     end
     has_proposal = |kind_take;
   end
@@ -314,6 +372,8 @@ module sco_coef
   count4_t     [NUM_COEF_KINDS-1:0] bounds_d;
   logic        [NUM_COEF_KINDS-1:0] held_d;
   acq_t        [NUM_COEF_KINDS-1:0] acq_d;
+  logic                             degraded_d;
+  logic        [NUM_COEF_KINDS-1:0] degraded_held_d;
   logic                             last_table_d;
   logic                             swap_lock_d;
   logic                             hold_load;
@@ -330,27 +390,30 @@ module sco_coef
     logic confirm;
     logic evaluate;
 
-    gen_d          = gen_q;
-    lastgood_d     = lastgood_q;
-    lastgood_map_d = lastgood_map_q;
-    check_d        = check_q;
-    rollbacks_d    = rollbacks_q;
-    bounds_d       = bounds_q;
-    held_d         = held_q;
-    acq_d          = acq_q;
-    last_table_d   = last_table_q;
-    swap_lock_d    = swap_lock_q;
-    hold_load      = 1'b0;
-    shadow_load    = 1'b0;
-    token_d        = 1'b0;
-    base_valid_d   = base_valid_q && !token_q;
-    event_d        = '0;
-    swap_confirm_d = 1'b0;
-    swap_chan_d    = check_q.chan;
-    rollback       = 1'b0;
-    retire         = 1'b0;
-    confirm        = 1'b0;
-    evaluate       = 1'b0;
+    gen_d           = gen_q;
+    lastgood_d      = lastgood_q;
+    lastgood_map_d  = lastgood_map_q;
+    check_d         = check_q;
+    rollbacks_d     = rollbacks_q;
+    bounds_d        = bounds_q;
+    held_d          = held_q;
+    acq_d           = acq_q;
+    degraded_d      = degraded_q;
+    degraded_held_d = degraded_held_q;
+    detect_update   = '0;
+    last_table_d    = last_table_q;
+    swap_lock_d     = swap_lock_q;
+    hold_load       = 1'b0;
+    shadow_load     = 1'b0;
+    token_d         = 1'b0;
+    base_valid_d    = base_valid_q && !token_q;
+    event_d         = '0;
+    swap_confirm_d  = 1'b0;
+    swap_chan_d     = check_q.chan;
+    rollback        = 1'b0;
+    retire          = 1'b0;
+    confirm         = 1'b0;
+    evaluate        = 1'b0;
 
     if (decide) begin
       event_d.decision = 1'b1;
@@ -363,6 +426,11 @@ module sco_coef
         event_d.kind_hold = held_d & ~held_q;
       end
 
+      // degraded hold, from the exclusion mask of this cycle
+      degraded_d            = degraded_now;
+      degraded_held_d       = degraded_hold;
+      event_d.kind_degraded = degraded_hold & ~degraded_held_q;
+
       // rows 1 to 6
       if (check_q.pending && (frozen_i || retire_any || exclusion_changed)) begin
         event_d.row           = frozen_i ? 4'd1 : 4'd2;
@@ -372,6 +440,10 @@ module sco_coef
       end else if (retire_any) begin
         event_d.row = 4'd3;
         retire      = 1'b1;
+      end else if (check_q.pending && window_valid && worse_q && repeat_check) begin
+        event_d.row          = 4'd4;
+        event_d.check_repeat = 1'b1;
+        check_d.failed       = 1'b1;
       end else if (check_q.pending && window_valid && worse_q) begin
         event_d.row = 4'd4;
         rollback = 1'b1;
@@ -440,6 +512,7 @@ module sco_coef
         if (frozen_i || !running_i || !window_valid) begin
           event_d.row = 4'd7;
         end else begin
+          detect_update = kind_live & detect_run;
           for (int kind = 0; kind < NUM_COEF_KINDS; kind++) begin
             if (kind_live[kind]) begin
               if (limit_fit[kind]) begin
@@ -481,11 +554,20 @@ module sco_coef
             check_d          = '0;
             check_d.pending  = 1'b1;
             check_d.solver   = 1'b1;
+            check_d.fine     = &kind_fine;
             check_d.changed  = kind_take;
             check_d.baseline = metric;
           end else begin
             event_d.row = 4'd10;
           end
+        end
+      end
+
+      // restarts follow the decision point's own action
+      event_d.restart = detect_update & detect_exceed;
+      for (int kind = 0; kind < NUM_COEF_KINDS; kind++) begin
+        if (event_d.restart[kind]) begin
+          acq_d[kind] = '0;
         end
       end
 
@@ -543,51 +625,64 @@ module sco_coef
     end
   end
 
+  // a detector is zero while its kind runs at a step size shift of at most RESTART_SHIFT
+  assign detect_clear = detect_idle | event_d.restart | {NUM_COEF_KINDS{running_i && !running_q}};
+
   // sequential state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gen_q          <= generation_reset();
-      lastgood_q     <= generation_reset().coef;
-      lastgood_map_q <= tblmap_reset();
-      check_q        <= '0;
-      rollbacks_q    <= '0;
-      bounds_q       <= '0;
-      held_q         <= '0;
-      acq_q          <= '0;
-      last_table_q   <= 1'b0;
-      retire_q       <= '0;
-      excluded_q     <= '0;
-      exc_changed_q  <= 1'b0;
-      running_q      <= 1'b0;
-      token_q        <= 1'b0;
-      flight_q       <= '0;
-      swap_lock_q    <= 1'b0;
-      hold_q         <= '0;
-      base_valid_q   <= 1'b0;
-      base_metric_q  <= '0;
-      accum_token_q  <= 1'b0;
-      worse_q        <= 1'b0;
-      threshold_q    <= '0;
-      taken_q        <= 1'b0;
-      cancel_q       <= 1'b0;
-      decided_q      <= 1'b0;
-      event_q        <= '0;
-      sw_commit_q    <= 1'b0;
-      swap_confirm_q <= 1'b0;
-      swap_chan_q    <= '0;
-      sw_state_q     <= SW_IDLE;
-      solver_pass_q  <= 1'b0;
-      solver_valid_q <= 1'b0;
+      gen_q           <= generation_reset();
+      lastgood_q      <= generation_reset().coef;
+      lastgood_map_q  <= tblmap_reset();
+      check_q         <= '0;
+      rollbacks_q     <= '0;
+      bounds_q        <= '0;
+      held_q          <= '0;
+      acq_q           <= '0;
+      degraded_q      <= 1'b0;
+      degraded_held_q <= '0;
+      limit_shift_q   <= '{default: '0};
+      last_table_q    <= 1'b0;
+      retire_q        <= '0;
+      excluded_q      <= '0;
+      exc_changed_q   <= 1'b0;
+      running_q       <= 1'b0;
+      token_q         <= 1'b0;
+      flight_q        <= '0;
+      swap_lock_q     <= 1'b0;
+      hold_q          <= '0;
+      base_valid_q    <= 1'b0;
+      base_metric_q   <= '0;
+      accum_token_q   <= 1'b0;
+      worse_q         <= 1'b0;
+      threshold_q     <= '0;
+      taken_q         <= 1'b0;
+      cancel_q        <= 1'b0;
+      decided_q       <= 1'b0;
+      event_q         <= '0;
+      sw_commit_q     <= 1'b0;
+      swap_confirm_q  <= 1'b0;
+      swap_chan_q     <= '0;
+      sw_state_q      <= SW_IDLE;
+      solver_pass_q   <= 1'b0;
+      solver_valid_q  <= 1'b0;
     end else begin
-      gen_q          <= gen_d;
-      lastgood_q     <= lastgood_d;
-      lastgood_map_q <= lastgood_map_d;
-      check_q        <= check_d;
-      rollbacks_q    <= rollbacks_d;
-      bounds_q       <= bounds_d;
-      held_q         <= held_d;
-      acq_q          <= acq_d;
-      last_table_q   <= last_table_d;
+      gen_q           <= gen_d;
+      lastgood_q      <= lastgood_d;
+      lastgood_map_q  <= lastgood_map_d;
+      check_q         <= check_d;
+      rollbacks_q     <= rollbacks_d;
+      bounds_q        <= bounds_d;
+      held_q          <= held_d;
+      acq_q           <= acq_d;
+      degraded_q      <= degraded_d;
+      degraded_held_q <= degraded_held_d;
+      last_table_q    <= last_table_d;
+
+      // step size shifts of the solver's limits, for the detectors and the fine commit
+      if (limits_start) begin
+        limit_shift_q <= mu_shift;
+      end
       swap_lock_q    <= swap_lock_d;
       token_q        <= token_d;
       base_valid_q   <= base_valid_d;
@@ -691,6 +786,7 @@ module sco_coef
   assign sw_commit_o     = sw_commit_q;
   assign swap_confirm_o  = swap_confirm_q;
   assign swap_chan_o     = swap_chan_q;
+  assign degraded_o      = degraded_q;
 
   `SCO_ASSERT(token_spacing_a, token_q |-> flight_q == '0)
   `SCO_ASSERT(pending_stable_a, !token_q && token_flight_o |-> $stable(gen_q))
@@ -702,6 +798,39 @@ module sco_coef
   `SCO_ASSERT(solver_after_commit_a, solver_pass_q |-> !$past(commit_limits))
   `SCO_ASSERT_KNOWN(token_known_a, token_o)
   `SCO_ASSERT_KNOWN(event_known_a, event_o)
+
+  // degraded hold and repeated check
+  logic degraded_quiet;
+  logic repeat_commit;
+
+  assign degraded_quiet = ((kind_take | event_d.bound_hit | detect_update) & degraded_hold) == '0;
+  assign repeat_commit  = event_d.action inside {ACTION_COMMIT, ACTION_TABLE};
+
+  `SCO_ASSERT(repeat_no_commit_a, decide && check_q.failed && !event_d.confirm |-> !repeat_commit)
+  `SCO_ASSERT(repeat_fine_only_a, check_q.failed |-> check_q.pending && check_q.fine)
+  `SCO_ASSERT(repeat_no_token_a, event_q.check_repeat |-> check_q.pending && !token_q)
+  `SCO_ASSERT(repeat_baseline_a, event_q.check_repeat |-> $stable(check_q.baseline))
+  `SCO_ASSERT(degraded_build_a, !degraded_q || DEGRADED_BUILD)
+  `SCO_ASSERT(degraded_held_a,
+              degraded_held_q != '0 |-> degraded_q && !degraded_held_q[KIND_OFFSET])
+  `SCO_ASSERT(degraded_follows_mask_a, decide |-> degraded_d == degraded_now)
+  `SCO_ASSERT(degraded_holds_a, decide |-> degraded_quiet)
+  `SCO_ASSERT(restart_on_update_a, (event_d.restart & ~detect_update) == '0)
+
+  for (genvar kind = 0; kind < NUM_COEF_KINDS; kind++) begin : g_detect_checks
+    `SCO_ASSERT(detect_idle_a, detect_idle[kind] |=> detect_value[kind] == '0)
+    `SCO_ASSERT(restart_clears_a,
+                event_q.restart[kind] |-> acq_q[kind] == '0 && detect_value[kind] == '0)
+    `SCO_COVER(restart_c, event_q.restart[kind])
+  end
+
+  `SCO_COVER(repeat_c, event_q.check_repeat)
+  `SCO_COVER(repeat_confirm_c, decide && check_q.failed && event_d.confirm)
+  `SCO_COVER(
+      repeat_rollback_c,
+      decide && check_q.failed && event_d.rollback && event_d.rollback_code == LOG_ROLLBACK_METRIC)
+  `SCO_COVER(degraded_enter_c, event_q.kind_degraded != '0)
+  `SCO_COVER(degraded_exit_c, decide && !degraded_now && degraded_q)
   `SCO_COVER(cancel_retire_c, event_q.decision && event_q.row == 4'd2 && event_q.retire != '0)
   `SCO_COVER(confirm_commit_c,
              event_q.decision && event_q.confirm && event_q.action == ACTION_COMMIT)

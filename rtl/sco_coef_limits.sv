@@ -4,7 +4,8 @@ module sco_coef_limits
   import sco_pkg::*;
   import sco_coef_pkg::*;
 #(
-    parameter int unsigned RANGE = 1
+    parameter int unsigned RANGE = 1,
+    parameter int unsigned FRAC  = 1
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -21,7 +22,10 @@ module sco_coef_limits
     output logic                          done_o,
     output logic                          fit_o,
     output logic                          changed_o,
-    output value_vec_t                    result_o
+    output value_vec_t                    result_o,
+    output logic                          full_valid_o,
+    output chan_t                         full_chan_o,
+    output full_t                         full_delta_o
 );
 
   localparam int unsigned ACC_W = RESID_W + 5;
@@ -35,6 +39,8 @@ module sco_coef_limits
   localparam int unsigned HALVING_W = $clog2(HALVINGS_MAX + 1);
   localparam int unsigned K_W = SHIFT_W + 1;
   localparam int unsigned DRAIN = 4;
+  localparam int unsigned FULL_LOW_W = ACC_W / 2;
+  localparam int unsigned FULL_HIGH_W = ACC_W - FULL_LOW_W;
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [OTHERS_W-1:0] others_t;
@@ -88,57 +94,63 @@ module sco_coef_limits
   end
 
   // pipeline stages over channels
-  logic                        s1_valid_q;
-  logic                        s1_incl_q;
-  chan_t                       s1_chan_q;
-  resid_t                      s1_resid_q;
-  value_t                      s1_value_q;
+  logic                         s1_valid_q;
+  logic                         s1_incl_q;
+  chan_t                        s1_chan_q;
+  resid_t                       s1_resid_q;
+  value_t                       s1_value_q;
 
-  logic                        s2_valid_q;
-  logic                        s2_check_q;
-  chan_t                       s2_chan_q;
-  acc_t                        s2_v_q;
-  value_t                      s2_value_q;
+  logic                         s2_valid_q;
+  logic                         s2_check_q;
+  chan_t                        s2_chan_q;
+  acc_t                         s2_v_q;
+  logic       [   FULL_LOW_W:0] s2_full_low_q;
+  logic       [FULL_HIGH_W-1:0] s2_resid_high_q;
+  logic       [FULL_HIGH_W-1:0] s2_bias_high_q;
+  value_t                       s2_value_q;
 
-  logic                        s3_valid_q;
-  logic                        s3_check_q;
-  chan_t                       s3_chan_q;
-  value_t                      s3_delta_q;
-  logic                        s3_big_q;
-  value_t                      s3_value_q;
+  logic                         s3_valid_q;
+  logic                         s3_check_q;
+  chan_t                        s3_chan_q;
+  value_t                       s3_delta_q;
+  logic                         s3_big_q;
+  value_t                       s3_value_q;
+  full_t                        s3_full_q;
 
-  logic                        s4_valid_q;
-  logic                        s4_check_q;
-  value_t                      s4_delta_q;
-  logic                        s4_big_q;
-  new_t                        s4_new_q;
+  logic                         s4_valid_q;
+  logic                         s4_check_q;
+  value_t                       s4_delta_q;
+  logic                         s4_big_q;
+  new_t                         s4_new_q;
 
-  acc_t                        sum_q;
-  logic                        negative_q;
-  logic       [     DIV_W-1:0] div_num_q;
-  logic       [       NUM_W:0] div_rem_q;
-  logic       [     DIV_W-1:0] div_quot_q;
-  logic       [DIV_STEP_W-1:0] div_step_q;
-  acc_t                        mean_q;
-  acc_t                        bias_q;
-  others_t                     others_q;
-  logic                        fail_q;
-  logic                        changed_q;
-  value_vec_t                  work_q;
+  acc_t                         sum_q;
+  logic                         negative_q;
+  logic       [      DIV_W-1:0] div_num_q;
+  logic       [        NUM_W:0] div_rem_q;
+  logic       [      DIV_W-1:0] div_quot_q;
+  logic       [ DIV_STEP_W-1:0] div_step_q;
+  acc_t                         mean_q;
+  acc_t                         round_q;
+  acc_t                         bias_q;
+  acc_t                         full_bias_q;
+  others_t                      others_q;
+  logic                         fail_q;
+  logic                         changed_q;
+  value_vec_t                   work_q;
 
-  logic                        low_valid_q;
-  value_t                      low_value_q;
-  others_t                     low_delta_q;
-  new_t                        low_new_q;
-  logic                        low_big_q;
-  logic                        low_fail;
+  logic                         low_valid_q;
+  value_t                       low_value_q;
+  others_t                      low_delta_q;
+  new_t                         low_new_q;
+  logic                         low_big_q;
+  logic                         low_fail;
 
-  logic                        found_q;
-  logic                        changed_out_q;
-  value_vec_t                  result_q;
+  logic                         found_q;
+  logic                         changed_out_q;
+  value_vec_t                   result_q;
 
   // floor division of a negative sum divides |sum| + count - 1
-  acc_t                        magnitude;
+  acc_t                         magnitude;
 
   assign magnitude = sum_q[ACC_W-1] ? acc_t'(num_incl_q) - acc_t'(1) - sum_q : sum_q;
 
@@ -169,6 +181,29 @@ module sco_coef_limits
   always_comb begin
     shifted = s2_v_q >>> k_q;
     shifted_big = shifted > acc_t'(2 ** (VALUE_W - 1) - 1) || shifted < -acc_t'(2 ** (VALUE_W - 1));
+  end
+
+  // full-step update of the first solver pass, clamped for the detectors. Its add is split in
+  // halves over two stages.
+  acc_t  s1_resid_wide;
+  acc_t  full_sum;
+  acc_t  full_shifted;
+  full_t full_clamped;
+
+  assign s1_resid_wide = acc_t'(s1_resid_q);
+
+  always_comb begin
+    full_sum = {
+      s2_resid_high_q + s2_bias_high_q + FULL_HIGH_W'(s2_full_low_q[FULL_LOW_W]),
+      s2_full_low_q[FULL_LOW_W-1:0]
+    };
+    full_shifted = full_sum >>> FRAC;
+    full_clamped = full_t'(full_shifted);
+    if (full_shifted > acc_t'(FULL_MAX)) begin
+      full_clamped = full_t'(FULL_MAX);
+    end else if (full_shifted < -acc_t'(FULL_MAX)) begin
+      full_clamped = -full_t'(FULL_MAX);
+    end
   end
 
   // fit of the lowest included channel, which takes the residue
@@ -320,17 +355,23 @@ module sco_coef_limits
 
   // datapath registers
   always_ff @(posedge clk_i) begin
-    s1_incl_q  <= included_q[feed_chan];
-    s1_chan_q  <= feed_chan;
-    s1_resid_q <= feed_resid;
-    s1_value_q <= value_i[feed_chan];
+    s1_incl_q       <= included_q[feed_chan];
+    s1_chan_q       <= feed_chan;
+    s1_resid_q      <= feed_resid;
+    s1_value_q      <= value_i[feed_chan];
 
-    s2_check_q <= s1_incl_q && s1_chan_q != low_q;
-    s2_chan_q  <= s1_chan_q;
-    s2_v_q     <= acc_t'(s1_resid_q) + bias_q;
-    s2_value_q <= s1_value_q;
+    s2_check_q      <= s1_incl_q && s1_chan_q != low_q;
+    s2_chan_q       <= s1_chan_q;
+    s2_v_q          <= acc_t'(s1_resid_q) + bias_q;
+    s2_full_low_q   <= {1'b0, s1_resid_wide[FULL_LOW_W-1:0]} + {1'b0, full_bias_q[FULL_LOW_W-1:0]};
+    s2_resid_high_q <= s1_resid_wide[ACC_W-1:FULL_LOW_W];
+    s2_bias_high_q  <= full_bias_q[ACC_W-1:FULL_LOW_W];
+    s2_value_q      <= s1_value_q;
     if (!s1_incl_q) begin
-      s2_v_q <= '0;
+      s2_v_q          <= '0;
+      s2_full_low_q   <= '0;
+      s2_resid_high_q <= '0;
+      s2_bias_high_q  <= '0;
     end
 
     s3_check_q <= s2_check_q;
@@ -338,6 +379,7 @@ module sco_coef_limits
     s3_delta_q <= value_t'(shifted);
     s3_big_q   <= shifted_big;
     s3_value_q <= s2_value_q;
+    s3_full_q  <= full_clamped;
 
     s4_check_q <= s3_check_q;
     s4_delta_q <= s3_delta_q;
@@ -370,10 +412,15 @@ module sco_coef_limits
       end
     end
 
-    // one halving
+    // the mean holds from the division to the end of the passes, so the biases follow it
+    full_bias_q <= (acc_t'(1) <<< (FRAC - 1)) - mean_q;
+
+    // one halving. The bias follows the rounding term one cycle later, before the first channel
+    // reaches it, so the decode of k and the subtraction get a stage each.
     if (state_q == S_PASS_PREP) begin
-      bias_q <= ((k_next == '0) ? acc_t'(0) : (acc_t'(1) <<< (k_next - 1'b1))) - mean_q;
+      round_q <= (k_next == '0) ? acc_t'(0) : (acc_t'(1) <<< (k_next - 1'b1));
     end
+    bias_q <= round_q - mean_q;
     if (s3_valid_q) begin
       work_q[s3_chan_q] <= s3_check_q ? value_t'(new_t'(s3_value_q) + new_t'(s3_delta_q))
           : s3_value_q;
@@ -401,12 +448,17 @@ module sco_coef_limits
     end
   end
 
-  assign busy_o    = state_q != S_IDLE && state_q != S_DONE;
-  assign done_o    = state_q == S_DONE;
-  assign fit_o     = found_q;
-  assign changed_o = changed_out_q;
-  assign result_o  = result_q;
+  assign busy_o       = state_q != S_IDLE && state_q != S_DONE;
+  assign done_o       = state_q == S_DONE;
+  assign fit_o        = found_q;
+  assign changed_o    = changed_out_q;
+  assign result_o     = result_q;
 
+  assign full_valid_o = s3_valid_q && !software_q && halving_q == '0;
+  assign full_chan_o  = s3_chan_q;
+  assign full_delta_o = s3_full_q;
+
+  `SCO_ASSERT(full_first_pass_a, full_valid_o |-> state_q inside {S_PASS, S_TAIL0})
   `SCO_ASSERT(divisor_fits_a, state_q == S_DIV |-> num_incl_q <= num_t'(NUM_CHANNELS))
   `SCO_ASSERT_KNOWN(done_known_a, done_o)
   `SCO_COVER(bound_hit_c, state_q == S_DONE && !found_q)

@@ -7,9 +7,19 @@ package sco_coef_pkg;
   typedef logic signed [VALUE_W-1:0] value_t;
   typedef value_t [NUM_CHANNELS-1:0] value_vec_t;
 
-  localparam int unsigned SHIFT_W = 5;
+  // shifts reach F + 15 + HALVINGS_MAX
+  localparam int unsigned SHIFT_W = 6;
   localparam int unsigned LIMIT_W = 16;
-  localparam int unsigned ACQ_W = 8;
+  localparam int unsigned ACQ_W = 16;
+  localparam int unsigned MU_FIELD_W = 4;
+
+  // full-step update of a detector and its value
+  localparam int unsigned FULL_W = 16;
+  localparam int unsigned FULL_MAX = (1 << (FULL_W - 1)) - 1;
+  localparam int unsigned DETECT_W = 24;
+  typedef logic signed [FULL_W-1:0] full_t;
+  typedef logic signed [DETECT_W-1:0] detect_t;
+  typedef detect_t [NUM_CHANNELS-1:0] detect_vec_t;
 
   // fraction bits of each residual
   localparam int unsigned OFFSET_FRAC = 20 - CODE_WIDTH;
@@ -34,6 +44,8 @@ package sco_coef_pkg;
     logic                      table_swap;
     chan_t                     chan;
     logic                      solver;
+    logic                      fine;
+    logic                      failed;
     logic [NUM_COEF_KINDS-1:0] changed;
     metric_t                   baseline;
     logic [2:0]                age;

@@ -291,6 +291,7 @@ module sco_core
   logic  sw_commit;
   logic  swap_confirm;
   chan_t swap_chan;
+  logic  degraded;
   logic  table_ready;
   chan_t table_chan;
 
@@ -330,7 +331,8 @@ module sco_core
       .token_wait_o   (token_wait),
       .sw_commit_o    (sw_commit),
       .swap_confirm_o (swap_confirm),
-      .swap_chan_o    (swap_chan)
+      .swap_chan_o    (swap_chan),
+      .degraded_o     (degraded)
   );
 
   assign generation_o = pending;
@@ -425,6 +427,7 @@ module sco_core
     status_o.running        = running;
     status_o.frozen         = frozen;
     status_o.check_pending  = check_pending;
+    status_o.degraded       = degraded;
     status_o.token_flight   = token_flight;
     status_o.token_wait     = token_wait;
     status_o.solver_busy    = solver_busy;

@@ -34,8 +34,11 @@ module sco_health_log
   logic       [  NUM_CHANNELS-1:0] exclude_q;
   logic       [  NUM_CHANNELS-1:0] exclude_dead_q;
   logic       [NUM_COEF_KINDS-1:0] hold_q;
+  logic       [NUM_COEF_KINDS-1:0] degraded_q;
   logic       [NUM_COEF_KINDS-1:0] bound_q;
+  logic       [NUM_COEF_KINDS-1:0] restart_q;
   log_event_t                      rollback_q;
+  logic                            repeat_q;
   logic       [  NUM_CHANNELS-1:0] retire_q;
   log_event_t                      run_q;
   logic       [    NUM_FAULTS-1:0] fault_q;
@@ -45,8 +48,11 @@ module sco_health_log
   logic                            window_write;
   logic       [  NUM_CHANNELS-1:0] exclude_write;
   logic       [NUM_COEF_KINDS-1:0] hold_write;
+  logic       [NUM_COEF_KINDS-1:0] degraded_write;
   logic       [NUM_COEF_KINDS-1:0] bound_write;
+  logic       [NUM_COEF_KINDS-1:0] restart_write;
   logic                            rollback_write;
+  logic                            repeat_write;
   logic       [  NUM_CHANNELS-1:0] retire_write;
   logic                            run_write;
   logic       [    NUM_FAULTS-1:0] fault_write;
@@ -56,8 +62,11 @@ module sco_health_log
     window_write   = 1'b0;
     exclude_write  = '0;
     hold_write     = '0;
+    degraded_write = '0;
     bound_write    = '0;
+    restart_write  = '0;
     rollback_write = 1'b0;
+    repeat_write   = 1'b0;
     retire_write   = '0;
     run_write      = 1'b0;
     fault_write    = '0;
@@ -85,15 +94,34 @@ module sco_health_log
     end
 
     for (int k = 0; k < NUM_COEF_KINDS; k++) begin
+      if (!log_o.valid && degraded_q[k]) begin
+        log_o             = '{valid: 1'b1, code: LOG_KIND_DEGRADED, chan: chan_t'(k)};
+        degraded_write[k] = 1'b1;
+      end
+    end
+
+    for (int k = 0; k < NUM_COEF_KINDS; k++) begin
       if (!log_o.valid && bound_q[k]) begin
         log_o          = '{valid: 1'b1, code: LOG_KIND_BOUND, chan: chan_t'(k)};
         bound_write[k] = 1'b1;
       end
     end
 
+    for (int k = 0; k < NUM_COEF_KINDS; k++) begin
+      if (!log_o.valid && restart_q[k]) begin
+        log_o            = '{valid: 1'b1, code: LOG_RESTART, chan: chan_t'(k)};
+        restart_write[k] = 1'b1;
+      end
+    end
+
     if (!log_o.valid && rollback_q.valid) begin
       log_o          = rollback_q;
       rollback_write = 1'b1;
+    end
+
+    if (!log_o.valid && repeat_q) begin
+      log_o        = '{valid: 1'b1, code: LOG_CHECK_REPEAT, chan: '0};
+      repeat_write = 1'b1;
     end
 
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -124,8 +152,11 @@ module sco_health_log
       exclude_q      <= '0;
       exclude_dead_q <= '0;
       hold_q         <= '0;
+      degraded_q     <= '0;
       bound_q        <= '0;
+      restart_q      <= '0;
       rollback_q     <= '0;
+      repeat_q       <= 1'b0;
       retire_q       <= '0;
       run_q          <= '0;
       fault_q        <= '0;
@@ -142,7 +173,11 @@ module sco_health_log
           | (exclude_dead_i & exclude_i & (~exclude_q | exclude_write));
 
       hold_q <= (hold_q & ~hold_write) | (event_i.kind_hold & (~hold_q | hold_write));
+      degraded_q <= (degraded_q & ~degraded_write)
+          | (event_i.kind_degraded & (~degraded_q | degraded_write));
       bound_q <= (bound_q & ~bound_write) | (event_i.bound_hit & (~bound_q | bound_write));
+      restart_q <= (restart_q & ~restart_write) | (event_i.restart & (~restart_q | restart_write));
+      repeat_q <= (repeat_q && !repeat_write) || event_i.check_repeat;
 
       if (event_i.rollback && (!rollback_q.valid || rollback_write)) begin
         rollback_q <= '{valid: 1'b1, code: event_i.rollback_code, chan: event_i.rollback_chan};
@@ -175,8 +210,9 @@ module sco_health_log
 `ifndef SYNTHESIS
   `SCO_ASSERT_KNOWN(log_known_a, log_o.valid)
   `SCO_ASSERT(log_code_known_a, log_o.valid |-> !$isunknown(log_o))
-  `SCO_ASSERT(one_write_a, $onehot0({window_write, exclude_write, hold_write, bound_write,
-                                     rollback_write, retire_write, run_write, fault_write}))
+  `SCO_ASSERT(one_write_a, $onehot0({window_write, exclude_write, hold_write, degraded_write,
+                                     bound_write, restart_write, rollback_write, repeat_write,
+                                     retire_write, run_write, fault_write}))
   `SCO_COVER(window_lost_c, window_q.valid && window_i.valid)
   `SCO_COVER(fault_after_retire_c, log_o.valid && log_o.code == LOG_TABLE_RETIRE && fault_q != '0)
 `endif
@@ -201,10 +237,13 @@ module sco_health_log
   `SCO_COVER(exclude_stuck_c, log_o.valid && log_o.code == LOG_EXCLUDE_STUCK)
   `SCO_COVER(exclude_dead_c, log_o.valid && log_o.code == LOG_EXCLUDE_DEAD)
   `SCO_COVER(kind_hold_c, log_o.valid && log_o.code == LOG_KIND_HOLD)
+  `SCO_COVER(kind_degraded_c, log_o.valid && log_o.code == LOG_KIND_DEGRADED)
   `SCO_COVER(kind_bound_c, log_o.valid && log_o.code == LOG_KIND_BOUND)
+  `SCO_COVER(restart_c, log_o.valid && log_o.code == LOG_RESTART)
   `SCO_COVER(rollback_metric_c, log_o.valid && log_o.code == LOG_ROLLBACK_METRIC)
   `SCO_COVER(rollback_timeout_c, log_o.valid && log_o.code == LOG_ROLLBACK_TIMEOUT)
   `SCO_COVER(rollback_cancel_c, log_o.valid && log_o.code == LOG_ROLLBACK_CANCEL)
+  `SCO_COVER(check_repeat_c, log_o.valid && log_o.code == LOG_CHECK_REPEAT)
   `SCO_COVER(table_retire_c, log_o.valid && log_o.code == LOG_TABLE_RETIRE)
   `SCO_COVER(fault_rollbacks_c, log_o.valid && log_o.code == LOG_FAULT_ROLLBACKS)
   `SCO_COVER(fault_bound_c, log_o.valid && log_o.code == LOG_FAULT_BOUND)
