@@ -12,6 +12,9 @@ module tb_coef;
   localparam int unsigned SAT = 15;
   localparam longint OFFSET_MAX = (longint'(1) << (FINE_W - 1)) - 1;
   localparam longint WATCHDOG_CYCLES = 64'd20_000_000;
+  localparam int ACQ_SAT = 65535;
+  localparam longint FULL_MAX = 32767;
+  localparam longint DETECT_MAX = (longint'(1) << 23) - 1;
 
   // a shadow commit waits for its limits, 6M + 69 cycles after the request appears
   localparam longint SHADOW_LIMITS_CYCLES = 6 * M + 69;
@@ -53,6 +56,7 @@ module tb_coef;
   logic                check_pending_o;
   logic                token_flight_o;
   logic                token_wait_o;
+  logic                degraded_o;
 
   sco_coef dut (
       .clk_i,
@@ -85,7 +89,13 @@ module tb_coef;
       .event_o,
       .check_pending_o,
       .token_flight_o,
-      .token_wait_o
+      .token_wait_o,
+      .check_swap_o  (),
+      .check_chan_o  (),
+      .sw_commit_o   (),
+      .swap_confirm_o(),
+      .swap_chan_o   (),
+      .degraded_o
   );
 
   // period sequencer, checked on its own
@@ -214,6 +224,33 @@ module tb_coef;
     end
   endfunction
 
+  // full-step updates of the detectors, from the mean-removed residual
+  function automatic void ref_full(input vec_t resid, input bit [M-1:0] incl, input int frac,
+                                   output vec_t full);
+    /* verilator no_inline_task */
+    longint sum;
+    longint mean;
+    int count;
+    sum   = 0;
+    count = 0;
+    for (int c = 0; c < M; c++) begin
+      if (incl[c]) begin
+        sum += resid[c];
+        count++;
+      end
+    end
+    mean = (count == 0) ? 0 : floor_div(sum, count);
+    for (int c = 0; c < M; c++) begin
+      full[c] = incl[c] ? rnd(resid[c] - mean, frac) : 0;
+      if (full[c] > FULL_MAX) full[c] = FULL_MAX;
+      if (full[c] < -FULL_MAX) full[c] = -FULL_MAX;
+    end
+  endfunction
+
+  function automatic longint sat24(longint v);
+    return (v > DETECT_MAX) ? DETECT_MAX : (v < -DETECT_MAX - 1) ? -DETECT_MAX - 1 : v;
+  endfunction
+
   // residual-spread metric
   function automatic longint ref_metric(input longint energy[M], input bit [M-1:0] incl);
     /* verilator no_inline_task */
@@ -270,6 +307,10 @@ module tb_coef;
     return (kind == 0) ? cfg.offset_limit : (kind == 1) ? cfg.gain_limit : cfg.skew_limit;
   endfunction
 
+  function automatic longint kind_restart(cal_cfg_t cfg, int kind);
+    return (kind == 0) ? cfg.restart_offset : (kind == 1) ? cfg.restart_gain : cfg.restart_skew;
+  endfunction
+
   function automatic int step_shift(int count, int shift_max);
     int u;
     u = 0;
@@ -315,6 +356,7 @@ module tb_coef;
   int unsigned         k_streak;
   int unsigned         k_over_check;
   int unsigned         k_stop;
+  int unsigned         k_fine;
   int unsigned         sw_over_check;
   int unsigned         late_commits;
   int unsigned         late_resumes;
@@ -338,6 +380,11 @@ module tb_coef;
   int                  r_bounds        [3];
   bit          [  2:0] r_held;
   int                  r_acq           [3];
+  bit                  r_fine;
+  bit                  r_failed;
+  longint              r_detect        [3][M];
+  bit                  r_degraded;
+  bit          [  2:0] r_degraded_held;
   bit                  r_last_table;
   logic        [M-1:0] r_retire;
   bit                  r_exc_changed;
@@ -369,6 +416,8 @@ module tb_coef;
   bit          [  2:0] p_fit;
   bit          [  2:0] p_changed;
   vec_t                p_result        [3];
+  vec_t                p_full          [3];
+  int                  p_shift         [3];
 
   // stimulus of one period
   longint              energy          [M];
@@ -432,6 +481,11 @@ module tb_coef;
     r_bounds       = '{0, 0, 0};
     r_held         = '0;
     r_acq          = '{0, 0, 0};
+    r_fine         = 1'b0;
+    r_failed       = 1'b0;
+    r_detect       = '{default: 0};
+    r_degraded     = 1'b0;
+    r_degraded_held = '0;
     r_last_table   = 1'b0;
     r_retire       = '0;
     r_exc_changed  = 1'b0;
@@ -476,6 +530,7 @@ module tb_coef;
     check(sw_taken_o === e_taken, "software requests taken");
     check(sw_cancel_o === e_cancel, "software requests cancelled");
     check(shadow_o === r_shadow, "shadow bank");
+    check(degraded_o === r_degraded, $sformatf("degraded %b, expected %b", degraded_o, r_degraded));
   endfunction
 
   // snapshot port: random grants, response two cycles later
@@ -534,9 +589,11 @@ module tb_coef;
       for (int kind = 0; kind < 3; kind++) begin
         vec_t value;
         for (int c = 0; c < M; c++) value[c] = get_value(r_gen.coef, kind, c);
-        ref_limits(resid[kind], value, ~excluded_i, frac_bits(kind) + step_shift(
-                   r_acq[kind], int'(cfg_i.mu_shift_max)), kind_step(cfg_i, kind), kind_limit(
-                   cfg_i, kind), p_fit[kind], p_changed[kind], p_result[kind]);
+        p_shift[kind] = step_shift(r_acq[kind], int'(cfg_i.mu_shift_max[kind]));
+        ref_limits(resid[kind], value, ~excluded_i, frac_bits(kind) + p_shift[kind], kind_step(
+                   cfg_i, kind), kind_limit(cfg_i, kind), p_fit[kind], p_changed[kind],
+                   p_result[kind]);
+        ref_full(resid[kind], ~excluded_i, frac_bits(kind), p_full[kind]);
       end
     end
 
@@ -554,6 +611,8 @@ module tb_coef;
       bit evaluate;
       bit [2:0] live;
       bit [2:0] take;
+      bit [2:0] restart;
+      bit [2:0] degraded_held;
       bit has_proposal;
       longint bound;
       retire_now = r_retire | parity_chan_i;
@@ -564,8 +623,24 @@ module tb_coef;
       retire = 1'b0;
       evaluate = 1'b0;
       e_event.decision = 1'b1;
+      restart = '0;
+
+      // degraded hold of the 4-way build, from the exclusion mask of this cycle
+      r_degraded = M == 4 && excluded_i != '0;
+      degraded_held = '0;
+      for (int kind = 1; kind < 3; kind++) degraded_held[kind] = r_degraded && cfg_i.kind_en[kind];
+      e_event.kind_degraded = degraded_held & ~r_degraded_held;
+      r_degraded_held = degraded_held;
+
+      // detectors of a kind at a small step size shift are zero
       for (int kind = 0; kind < 3; kind++) begin
-        live[kind] = cfg_i.kind_en[kind] && !proposal_i.held[kind] && p_limits_ran;
+        if (p_shift[kind] <= int'(cfg_i.restart_shift)) begin
+          for (int c = 0; c < M; c++) r_detect[kind][c] = 0;
+        end
+      end
+      for (int kind = 0; kind < 3; kind++) begin
+        live[kind] = cfg_i.kind_en[kind] && !proposal_i.held[kind] && !degraded_held[kind]
+            && p_limits_ran;
         take[kind] = live[kind] && p_fit[kind] && p_changed[kind];
       end
       has_proposal = |take;
@@ -586,6 +661,10 @@ module tb_coef;
       end else if (retire_now != '0) begin
         e_event.row = 3;
         retire = 1'b1;
+      end else if (r_pending && window_valid && worse && r_fine && !r_failed) begin
+        e_event.row = 4;
+        e_event.check_repeat = 1'b1;
+        r_failed = 1'b1;
       end else if (r_pending && window_valid && worse) begin
         int previous;
         e_event.row = 4;
@@ -602,7 +681,7 @@ module tb_coef;
         r_swap_lock = 1'b0;
         if (r_solver) begin
           for (int kind = 0; kind < 3; kind++)
-          if (r_changed[kind] && r_acq[kind] < 255) r_acq[kind]++;
+          if (r_changed[kind] && r_acq[kind] < ACQ_SAT) r_acq[kind]++;
         end
         r_pending = 1'b0;
         evaluate  = 1'b1;
@@ -643,6 +722,19 @@ module tb_coef;
           e_event.row = 7;
         end else begin
           for (int kind = 0; kind < 3; kind++) begin
+            if (live[kind] && p_shift[kind] > int'(cfg_i.restart_shift)) begin
+              longint threshold;
+              threshold = kind_restart(cfg_i, kind) << cfg_i.restart_shift;
+              for (int c = 0; c < M; c++) begin
+                longint a;
+                a = r_detect[kind][c];
+                a = sat24(a + p_full[kind][c] - (a >>> cfg_i.restart_shift));
+                r_detect[kind][c] = a;
+                if (threshold != 0 && abs64(a) > threshold) restart[kind] = 1'b1;
+              end
+            end
+          end
+          for (int kind = 0; kind < 3; kind++) begin
             if (live[kind]) begin
               if (p_fit[kind]) begin
                 r_bounds[kind] = 0;
@@ -671,6 +763,8 @@ module tb_coef;
             r_chan = int'(table_chan_i);
             r_solver = 1'b1;
             r_changed = '0;
+            r_fine = 1'b0;
+            r_failed = 1'b0;
             r_baseline = p_metric;
             r_age = 0;
           end else if (has_proposal) begin
@@ -689,11 +783,25 @@ module tb_coef;
             r_chan = 0;
             r_solver = 1'b1;
             r_changed = take;
+            r_fine = 1'b1;
+            for (int kind = 0; kind < 3; kind++) begin
+              if (take[kind] && p_shift[kind] < int'(cfg_i.check_shift)) r_fine = 1'b0;
+            end
+            r_failed = 1'b0;
             r_baseline = p_metric;
             r_age = 0;
           end else begin
             e_event.row = 10;
           end
+        end
+      end
+
+      // restarts after the decision point's own action
+      e_event.restart = restart;
+      for (int kind = 0; kind < 3; kind++) begin
+        if (restart[kind]) begin
+          r_acq[kind] = 0;
+          for (int c = 0; c < M; c++) r_detect[kind][c] = 0;
         end
       end
       e_event.token = e_token;
@@ -753,6 +861,8 @@ module tb_coef;
             r_chan      = spare_w ? int'(sw_req_i.spare_chan) : 0;
             r_solver    = 1'b0;
             r_changed   = '0;
+            r_fine      = 1'b0;
+            r_failed    = 1'b0;
             r_baseline  = r_base_metric;
             r_age       = 0;
             r_swap_lock = spare_w;
@@ -774,7 +884,10 @@ module tb_coef;
     if (e_token && r_pending) r_exc_changed = 1'b0;
     else if (excluded_i != r_exc_prev) r_exc_changed = 1'b1;
     r_exc_prev = excluded_i;
-    if (running_i && !r_running_prev) r_acq = '{0, 0, 0};
+    if (running_i && !r_running_prev) begin
+      r_acq = '{0, 0, 0};
+      r_detect = '{default: 0};
+    end
     r_running_prev = running_i;
   endfunction
 
@@ -855,7 +968,13 @@ module tb_coef;
   function automatic void plan_config();
     cfg_i  = cal_cfg_reset();
     s_wide = k_wide != 0 && chance(k_wide);
-    cfg_i.mu_shift_max    = 3'(below(8));
+    for (int kind = 0; kind < 3; kind++) cfg_i.mu_shift_max[kind] = 4'(below(chance(10) ? 16 : 8));
+    cfg_i.check_shift     = 4'(chance(70) ? below(2) : below(16));
+    if (chance(k_fine)) cfg_i.check_shift = '0;
+    cfg_i.restart_shift   = 3'(chance(50) ? 0 : below(8));
+    cfg_i.restart_offset  = chance(10) ? 16'd0 : 16'(1 + below(chance(50) ? 64 : 4096));
+    cfg_i.restart_gain    = chance(10) ? 16'd0 : 16'(1 + below(chance(50) ? 64 : 4096));
+    cfg_i.restart_skew    = chance(10) ? 15'd0 : 15'(1 + below(chance(50) ? 64 : 4096));
     cfg_i.fault_rollbacks = 4'(1 + below(4));
     cfg_i.fault_bounds    = 4'(1 + below(4));
     cfg_i.metric_margin   = 4'(below(5));
@@ -895,7 +1014,7 @@ module tb_coef;
     for (int kind = 0; kind < 3; kind++) begin
       int shift;
       longint scale;
-      shift = frac_bits(kind) + step_shift(r_acq[kind], int'(cfg_i.mu_shift_max));
+      shift = frac_bits(kind) + step_shift(r_acq[kind], int'(cfg_i.mu_shift_max[kind]));
       scale = resid_scale(kind, shift);
       for (int c = 0; c < M; c++) begin
         resid[kind][c] = excluded_i[c] ? 0 :
@@ -1154,6 +1273,15 @@ module tb_coef;
   int unsigned confirms;
   int unsigned bound_hits;
 
+  int unsigned restarts_seen;
+  int unsigned repeats_seen;
+  int unsigned repeat_confirms;
+  int unsigned repeat_rollbacks;
+  int unsigned degraded_entries;
+  int unsigned degraded_exits;
+  bit          repeat_open;
+  bit          degraded_seen;
+
   int unsigned sw_tokens_seen;
   int unsigned sw_confirms_seen;
   int unsigned sw_cancels_seen;
@@ -1165,6 +1293,18 @@ module tb_coef;
     end
     if (rst_ni && sw_cancel_o) sw_cancels_seen++;
     if (rst_ni && event_o.decision) begin
+      if (event_o.restart != '0) restarts_seen++;
+      if (event_o.kind_degraded != '0) degraded_entries++;
+      if (degraded_seen && !degraded_o) degraded_exits++;
+      degraded_seen = degraded_o;
+      if (repeat_open && event_o.confirm) repeat_confirms++;
+      if (repeat_open && event_o.rollback && event_o.rollback_code == LOG_ROLLBACK_METRIC)
+        repeat_rollbacks++;
+      if (event_o.confirm || event_o.rollback) repeat_open = 1'b0;
+      if (event_o.check_repeat) begin
+        repeats_seen++;
+        repeat_open = 1'b1;
+      end
       rows_seen[event_o.row]++;
       if (event_o.confirm) confirms++;
       if (event_o.bound_hit != '0) bound_hits++;
@@ -1193,6 +1333,42 @@ module tb_coef;
     for (int row = 1; row <= 10; row++) begin
       check(row == 5 ? confirms != 0 : rows_seen[row] != 0, $sformatf("row %0d never taken", row));
     end
+    check(restarts_seen != 0, "no restart seen");
+    if (M == 4) begin
+      check(degraded_entries != 0 && degraded_exits != 0, $sformatf(
+            "degraded hold entered %0d and left %0d times", degraded_entries, degraded_exits));
+    end
+    $display("restarts %0d, repeated checks %0d (confirmed %0d, rolled back %0d), degraded %0d/%0d",
+             restarts_seen, repeats_seen, repeat_confirms, repeat_rollbacks, degraded_entries,
+             degraded_exits);
+  endtask
+
+  // restarts and repeated checks of fine commits, on windows that are mostly valid
+  task automatic test_reacquire(int periods);
+    test_name       = "reacquire";
+    k_wide          = 0;
+    k_over_check    = 0;
+    k_valid         = 90;
+    k_running       = 97;
+    k_frozen        = 0;
+    k_done          = 100;
+    k_held          = 5;
+    k_parity        = 0;
+    k_exclude       = 4;
+    k_table         = 0;
+    k_always_better = 0;
+    k_limit_stress  = 0;
+    k_software      = 0;
+    k_streak        = 0;
+    k_fine          = 80;
+    do_reset();
+    run_periods(periods);
+    k_fine = 0;
+    check(restarts_seen != 0, "no restart seen");
+    check(repeat_confirms != 0, "no repeated check that confirms");
+    check(repeat_rollbacks != 0, "no repeated check that rolls back");
+    $display("restarts %0d, repeated checks %0d (confirmed %0d, rolled back %0d)", restarts_seen,
+             repeats_seen, repeat_confirms, repeat_rollbacks);
   endtask
 
   task automatic test_limiter(int periods);
@@ -1415,6 +1591,7 @@ module tb_coef;
     if (only == "" || only == "sw_tokens") test_sw_tokens(periods);
     if (only == "" || only == "over_check") test_over_check(periods);
     if (only == "" || only == "commit_limits") test_commit_limits(periods);
+    if (only == "" || only == "reacquire") test_reacquire(periods);
     $display("rows taken %p, confirmations %0d, bound hits %0d", rows_seen, confirms, bound_hits);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_coef failed");
