@@ -286,6 +286,7 @@ module tb_regs;
   logic check_event;
   logic lock_q;
   logic token_flight;
+  logic degraded;
   int snap_generation;
   stats_req_t snap_granted;
   logic snap_granted_valid;
@@ -448,6 +449,7 @@ module tb_regs;
     status_i.running = ctrl_o.adapt_en && ctrl_o.bypass == '0 && !(|fault_q);
     status_i.check_pending = check_q;
     status_i.token_flight = token_flight;
+    status_i.degraded = degraded;
     status_i.excluded = excluded_q;
     status_i.included_slots = ~excluded_q;
   end
@@ -491,6 +493,7 @@ module tb_regs;
     decision_event = 1'b0;
     check_event = 1'b0;
     token_flight = 1'b0;
+    degraded = 1'b0;
     spare_lock = 1'b0;
     spare_busy = 1'b0;
     spare_unverified = 1'b0;
@@ -562,6 +565,27 @@ module tb_regs;
       check(result.rdata === '0, $sformatf("refused read %h returned %h", address,
                                            result.rdata));
     end
+  endtask
+
+  // a write with some byte strobes low, which the register file refuses
+  task automatic write_strobe(addr_t address, data_t data, logic [APB_DATA_W/8-1:0] strobe);
+    psel_i = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i = 1'b1;
+    paddr_i = address;
+    pwdata_i = data;
+    pstrb_i = strobe;
+    step();
+    penable_i = 1'b1;
+    while (pready_o !== 1'b1) begin
+      step();
+    end
+    check(pslverr_o === 1'b1, $sformatf("write %h strobe %b not refused", address, strobe));
+    step();
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    pwrite_i = 1'b0;
+    pstrb_i = '0;
   endtask
 
   task automatic write_ok(addr_t address, data_t data);

@@ -1161,11 +1161,98 @@
     hist_abandon_read();
   endtask
 
+  // step schedule and check registers, and the per-kind fields of MU_SHIFT_MAX
+  typedef struct {
+    addr_t address;
+    int unsigned width;
+    data_t reset;
+  } cfg_reg_t;
+
+  function automatic data_t cfg_field(cal_cfg_t cfg, addr_t address);
+    case (address)
+      16'h0088: return data_t'(cfg.mu_shift_max);
+      16'h0120: return data_t'(cfg.check_shift);
+      16'h0124: return data_t'(cfg.restart_shift);
+      16'h0128: return data_t'(cfg.restart_offset);
+      16'h012C: return data_t'(cfg.restart_gain);
+      default: return data_t'(cfg.restart_skew);
+    endcase
+  endfunction
+
+  task automatic case_config();
+    cfg_reg_t regs[6];
+    regs = '{
+        '{16'h0088, 12, 32'h884},
+        '{16'h0120, 4, 32'd5},
+        '{16'h0124, 3, 32'd4},
+        '{16'h0128, 16, 32'd32},
+        '{16'h012C, 16, 32'd512},
+        '{16'h0130, 15, 32'd512}
+    };
+    scene = "reset values";
+    reset_dut();
+    foreach (regs[index]) begin
+      read_expect(regs[index].address, regs[index].reset, "reset value");
+      check(cfg_field(cfg_o, regs[index].address) === regs[index].reset,
+            $sformatf("configuration port %h after reset", regs[index].address));
+    end
+    check(cfg_o.mu_shift_max[0] == 4'd4 && cfg_o.mu_shift_max[1] == 4'd8
+          && cfg_o.mu_shift_max[2] == 4'd8, "MU_SHIFT_MAX fields by kind after reset");
+
+    // any value of the field width, the bits above it read zero
+    scene = "writes of every value width";
+    foreach (regs[index]) begin
+      data_t mask;
+      data_t value;
+      mask = data_t'((64'd1 << regs[index].width) - 1);
+      for (int trial = 0; trial < 4; trial++) begin
+        value = (trial == 0) ? '1 : (trial == 1) ? '0 : (trial == 2) ? 32'hA5A5_5A5A : 32'h3C96_E187;
+        write_ok(regs[index].address, value);
+        read_expect(regs[index].address, value & mask, "value written");
+        check(cfg_field(cfg_o, regs[index].address) === (value & mask),
+              $sformatf("configuration port %h after a write", regs[index].address));
+      end
+    end
+    write_ok(16'h0088, 32'h0000_0A53);
+    check(cfg_o.mu_shift_max[0] == 4'd3 && cfg_o.mu_shift_max[1] == 4'd5
+          && cfg_o.mu_shift_max[2] == 4'd10, "MU_SHIFT_MAX fields by kind after a write");
+
+    // errors: byte strobes, misaligned and unmapped addresses around the group
+    scene = "refused accesses";
+    write_ok(16'h0128, 32'd77);
+    write_strobe(16'h0128, 32'hFFFF, 4'b0001);
+    write_strobe(16'h0088, 32'hFFF, 4'b0011);
+    read_expect(16'h0128, 32'd77, "value after a refused write");
+    write_err(16'h0122, 32'd1);
+    write_err(16'h0134, 32'd1);
+    write_err(16'h00F8, 32'd1);
+    begin
+      result_t result;
+      access(1'b0, 16'h0134, '0, 1'b1, result);
+      access(1'b0, 16'h00F8, '0, 1'b1, result);
+    end
+    reset_dut();
+    foreach (regs[index]) begin
+      read_expect(regs[index].address, regs[index].reset, "reset value after writes");
+    end
+
+    // STATUS.DEGRADED follows the core
+    scene = "STATUS.DEGRADED";
+    read_field(ADDR_STATUS, 32'h800, 32'h0, "STATUS.DEGRADED clear");
+    degraded = 1'b1;
+    step();
+    read_field(ADDR_STATUS, 32'h800, 32'h800, "STATUS.DEGRADED set");
+    write_err(ADDR_STATUS, 32'h0);
+    degraded = 1'b0;
+    step();
+    read_field(ADDR_STATUS, 32'h800, 32'h0, "STATUS.DEGRADED cleared");
+  endtask
+
   task automatic run_cases(string only);
     string names[$];
     names = '{"w1c", "fault_clear", "log", "counters", "commit_check", "commit_end", "commit_rules", "ownership",
               "ownership_fault", "spare_lock_rise", "ctrl_fault", "spare_lock", "spare_unlock", "spare_verify",
-              "spare_hold", "map_apply", "taken_apply", "coef_read", "snap", "hist"};
+              "spare_hold", "map_apply", "taken_apply", "coef_read", "snap", "hist", "config"};
     foreach (names[index]) begin
       if (only != "" && only != names[index]) begin
         continue;
@@ -1192,6 +1279,7 @@
         "taken_apply": case_taken_apply();
         "coef_read": case_coef_read();
         "snap": case_snap();
+        "config": case_config();
         default: case_hist();
       endcase
     end
