@@ -123,6 +123,11 @@ package sco_core_tb_pkg;
       "smooth_shift":    width = $bits(cfg.smooth_shift);
       "distinct_min":    width = $bits(cfg.distinct_min);
       "rail_shift":      width = $bits(cfg.rail_shift);
+      "check_shift":     width = $bits(cfg.check_shift);
+      "restart_shift":   width = $bits(cfg.restart_shift);
+      "restart_offset":  width = $bits(cfg.restart_offset);
+      "restart_gain":    width = $bits(cfg.restart_gain);
+      "restart_skew":    width = $bits(cfg.restart_skew);
       default:           return 1'b0;
     endcase
     if (value < 0 || value >= (longint'(1) << width)) begin
@@ -131,7 +136,7 @@ package sco_core_tb_pkg;
     case (name)
       "kind_en":         cfg.kind_en = 4'(value);
       "window_log2":     cfg.window_log2 = 5'(value);
-      "mu_shift_max":    cfg.mu_shift_max = 3'(value);
+      "mu_shift_max":    cfg.mu_shift_max = 12'(value);
       "offset_limit":    cfg.offset_limit = 16'(value);
       "offset_step":     cfg.offset_step = 16'(value);
       "gain_limit":      cfg.gain_limit = 16'(value);
@@ -159,6 +164,11 @@ package sco_core_tb_pkg;
       "smooth_shift":    cfg.smooth_shift = 3'(value);
       "distinct_min":    cfg.distinct_min = 15'(value);
       "rail_shift":      cfg.rail_shift = 5'(value);
+      "check_shift":     cfg.check_shift = 4'(value);
+      "restart_shift":   cfg.restart_shift = 3'(value);
+      "restart_offset":  cfg.restart_offset = 16'(value);
+      "restart_gain":    cfg.restart_gain = 16'(value);
+      "restart_skew":    cfg.restart_skew = 15'(value);
       default:           return 1'b0;
     endcase
     return 1'b1;
