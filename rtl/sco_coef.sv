@@ -821,9 +821,9 @@ module sco_coef
     `SCO_ASSERT(detect_idle_a, detect_idle[kind] |=> detect_value[kind] == '0)
     `SCO_ASSERT(restart_clears_a,
                 event_q.restart[kind] |-> acq_q[kind] == '0 && detect_value[kind] == '0)
-    `SCO_COVER(restart_c, event_q.restart[kind])
   end
 
+  `SCO_COVER(restart_c, event_q.restart != '0)
   `SCO_COVER(repeat_c, event_q.check_repeat)
   `SCO_COVER(repeat_confirm_c, decide && check_q.failed && event_d.confirm)
   `SCO_COVER(
