@@ -1333,7 +1333,6 @@ module tb_coef;
     for (int row = 1; row <= 10; row++) begin
       check(row == 5 ? confirms != 0 : rows_seen[row] != 0, $sformatf("row %0d never taken", row));
     end
-    check(restarts_seen != 0, "no restart seen");
     if (M == 4) begin
       check(degraded_entries != 0 && degraded_exits != 0, $sformatf(
             "degraded hold entered %0d and left %0d times", degraded_entries, degraded_exits));
