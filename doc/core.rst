@@ -199,7 +199,9 @@ These rules settle what :doc:`calibration` leaves to the implementation:
   other builds.
 * A kind's detector values clear at every decision point at which its step
   size shift, from the counts in cycle 3584, is not greater than
-  ``RESTART_SHIFT``, whether or not the detectors update there.
+  ``RESTART_SHIFT``, whether or not the detectors update there. They also
+  clear, with the acquisition counts, in every cycle in which adaptation
+  starts to run.
 * A solver commit is fine when the step size shift that its limits used for
   every kind it changes (from the counts in cycle 3584) is at least
   ``CHECK_SHIFT``. A repeated check takes row 4 with no action and no token.

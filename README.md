@@ -102,6 +102,13 @@ Built and tested:
   map, shadow commit and spare commit, and the spare lock. A waiting shadow
   commit takes the limiters from the solver, so its token keeps the bound of
   `doc/core.rst`.
+- Step schedule with one `MU_SHIFT_MAX` field per kind and 16-bit
+  acquisition counts. Per kind and channel, a 24-bit re-acquisition detector
+  fed by the full-step updates of the limiter's first pass, which restarts a
+  kind's schedule when its residual stays away from zero. The check of a fine
+  commit (every changed kind at a step size shift of at least `CHECK_SHIFT`)
+  is repeated once before a rollback. In the 4-way build, gain and skew hold
+  while a channel is excluded, shown in `STATUS.DEGRADED`.
 - Histogram unit: P lane RAMs and an ensemble RAM of 2^N 32-bit counters,
   two counters a word, each a read-modify-write pipeline at one increment a
   cycle with forwarding at every distance and saturation; runs cleared at
