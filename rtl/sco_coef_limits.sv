@@ -29,6 +29,7 @@ module sco_coef_limits
 );
 
   localparam int unsigned ACC_W = RESID_W + 5;
+  localparam int unsigned BIASED_W = RESID_W + 2;
   localparam int unsigned DIV_RADIX = 4;
   localparam int unsigned DIV_W = ((ACC_W + DIV_RADIX - 1) / DIV_RADIX) * DIV_RADIX;
   localparam int unsigned DIV_STEPS = DIV_W / DIV_RADIX;
@@ -43,6 +44,7 @@ module sco_coef_limits
   localparam int unsigned FULL_HIGH_W = ACC_W - FULL_LOW_W;
 
   typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [BIASED_W-1:0] biased_t;
   typedef logic signed [OTHERS_W-1:0] others_t;
   typedef logic signed [NEW_W-1:0] new_t;
   typedef logic [NUM_W-1:0] num_t;
@@ -130,8 +132,8 @@ module sco_coef_limits
   logic       [      DIV_W-1:0] div_quot_q;
   logic       [ DIV_STEP_W-1:0] div_step_q;
   acc_t                         mean_q;
-  acc_t                         round_q;
-  acc_t                         bias_q;
+  biased_t                      round_q;
+  biased_t                      bias_q;
   acc_t                         full_bias_q;
   others_t                      others_q;
   logic                         fail_q;
@@ -173,6 +175,12 @@ module sco_coef_limits
       end
     end
   end
+
+  // A residual and the mean are below 2^51 in magnitude and the rounding term is at most 2^38, so
+  // the biased residual fits RESID_W + 2 bits and its add is kept to that width.
+  biased_t s1_biased;
+
+  assign s1_biased = biased_t'(s1_resid_q) + bias_q;
 
   // rounding shift with saturation to the value width
   acc_t shifted;
@@ -362,7 +370,7 @@ module sco_coef_limits
 
     s2_check_q      <= s1_incl_q && s1_chan_q != low_q;
     s2_chan_q       <= s1_chan_q;
-    s2_v_q          <= acc_t'(s1_resid_q) + bias_q;
+    s2_v_q          <= acc_t'(s1_biased);
     s2_full_low_q   <= {1'b0, s1_resid_wide[FULL_LOW_W-1:0]} + {1'b0, full_bias_q[FULL_LOW_W-1:0]};
     s2_resid_high_q <= s1_resid_wide[ACC_W-1:FULL_LOW_W];
     s2_bias_high_q  <= full_bias_q[ACC_W-1:FULL_LOW_W];
@@ -418,9 +426,9 @@ module sco_coef_limits
     // one halving. The bias follows the rounding term one cycle later, before the first channel
     // reaches it, so the decode of k and the subtraction get a stage each.
     if (state_q == S_PASS_PREP) begin
-      round_q <= (k_next == '0) ? acc_t'(0) : (acc_t'(1) <<< (k_next - 1'b1));
+      round_q <= (k_next == '0) ? biased_t'(0) : (biased_t'(1) <<< (k_next - 1'b1));
     end
-    bias_q <= round_q - mean_q;
+    bias_q <= round_q - biased_t'(mean_q);
     if (s3_valid_q) begin
       work_q[s3_chan_q] <= s3_check_q ? value_t'(new_t'(s3_value_q) + new_t'(s3_delta_q))
           : s3_value_q;
