@@ -528,13 +528,13 @@ module tb_regs;
   } result_t;
 
   task automatic apb(input bit write, input addr_t address, input data_t data,
-                     output result_t result);
+                     output result_t result, input logic [APB_DATA_W/8-1:0] strobe = '1);
     psel_i = 1'b1;
     penable_i = 1'b0;
     pwrite_i = write;
     paddr_i = address;
     pwdata_i = write ? data : '0;
-    pstrb_i = write ? '1 : '0;
+    pstrb_i = write ? strobe : '0;
     result.taken = cycle;
     result.waits = 0;
     step();
@@ -569,23 +569,9 @@ module tb_regs;
 
   // a write with some byte strobes low, which the register file refuses
   task automatic write_strobe(addr_t address, data_t data, logic [APB_DATA_W/8-1:0] strobe);
-    psel_i = 1'b1;
-    penable_i = 1'b0;
-    pwrite_i = 1'b1;
-    paddr_i = address;
-    pwdata_i = data;
-    pstrb_i = strobe;
-    step();
-    penable_i = 1'b1;
-    while (pready_o !== 1'b1) begin
-      step();
-    end
-    check(pslverr_o === 1'b1, $sformatf("write %h strobe %b not refused", address, strobe));
-    step();
-    psel_i = 1'b0;
-    penable_i = 1'b0;
-    pwrite_i = 1'b0;
-    pstrb_i = '0;
+    result_t result;
+    apb(1'b1, address, data, result, strobe);
+    check(result.error === 1'b1, $sformatf("write %h strobe %b not refused", address, strobe));
   endtask
 
   task automatic write_ok(addr_t address, data_t data);
