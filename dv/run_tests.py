@@ -185,6 +185,14 @@ def case_file(case, window=None):
     return derived
 
 
+# the latency that the stream checkers expect is the model's own
+@functools.cache
+def model_latency():
+    sys.path.insert(0, str(ROOT / "dv" / "model"))
+    from sco_model.build import LATENCY
+    return LATENCY
+
+
 def case_name(case, window=None):
     return case if window is None else f"{case}_w{window}"
 
@@ -276,7 +284,7 @@ def run_one(test, build, simulator, built, seed, folders):
         folder = folders.get(vector_need(test, build))
         if folder is None:
             return name, False, "vector generation failed"
-        plusargs += [f"+vectors={folder}",
+        plusargs += [f"+vectors={folder}", f"+latency={model_latency()}",
                      f"+capture={folder}/capture_{simulator}.txt"]
     log = BUILD / "logs" / f"{test['name']}_{tag(build)}_{simulator}_{seed}.log"
     if simulator == "verilator":

@@ -12,6 +12,7 @@ package sco_tb_pkg;
   localparam int unsigned HISTORY_DEPTH = 64;
   localparam int unsigned PARITY_LATENCY = INGRESS_LATENCY + LUTPOOL_LATENCY;
   localparam int unsigned MAX_HYPOTHESES = 32;
+  localparam int unsigned LATENCY_LIMIT = 32;
 
   typedef struct packed {
     logic                  valid;
@@ -686,7 +687,7 @@ package sco_tb_pkg;
     endfunction
   endclass
 
-  // compares TVALID, TUSER and TDATA with expect.txt at the datapath latency
+  // compares TVALID, TUSER and TDATA with expect.txt at the model's latency
   class sco_stream_checker;
     string             directory;
     sco_tally          tally;
@@ -694,15 +695,32 @@ package sco_tb_pkg;
     sco_expected_frame due[$];
     int                compared;
     int                first_frames;
+    int unsigned       latency;
 
     function new(string directory, sco_tally tally, sco_capture_writer capture);
       this.directory = directory;
       this.tally = tally;
       this.capture = capture;
+
+      // the expected latency is the model's, so a latency that changes in the package and the
+      // RTL together still fails
+      if (!$value$plusargs("latency=%d", latency)) begin
+        tally.fail($sformatf("%s: no +latency=N from the model, checked at %0d", directory,
+                             DATAPATH_LATENCY));
+        latency = DATAPATH_LATENCY;
+      end
+      if (latency > LATENCY_LIMIT) begin
+        tally.fail($sformatf("%s: the model's latency %0d exceeds the limit of %0d cycles",
+                             directory, latency, LATENCY_LIMIT));
+      end
+      if (latency != DATAPATH_LATENCY) begin
+        tally.fail($sformatf("%s: DATAPATH_LATENCY %0d differs from the model's latency %0d",
+                             directory, DATAPATH_LATENCY, latency));
+      end
     endfunction
 
     function void push(sco_expected_frame entry);
-      entry.due_cycle = entry.drive_cycle + longint'(DATAPATH_LATENCY);
+      entry.due_cycle = entry.drive_cycle + longint'(latency);
       due.push_back(entry);
     endfunction
 
