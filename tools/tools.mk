@@ -135,7 +135,9 @@ pnr-gates:
 	printf '%s\n' +incdir+rtl rtl/sco_pkg.sv dv/tb/sco_tb_pkg.sv dv/tb/tb_top.sv \
 	  $(PNR_DIR)/synth/sco_top.v -f rtl/asap7/models.f $(STDCELL_MODELS) > $(PNR_GATES)/files.f
 	poppy sim --timescale 1ps/1ps -nospecify -f $(PNR_GATES)/files.f $(PNR_DEFINES) --top tb_top --seed 1 \
-	  +vectors=$(PNR_GATES)/vectors +capture=$(PNR_GATES)/capture.txt > $(PNR_GATES)/sim.log 2>&1; \
+	  +vectors=$(PNR_GATES)/vectors +capture=$(PNR_GATES)/capture.txt \
+	  +latency=$$(PYTHONPATH=dv/model python3 -c 'from sco_model.build import LATENCY; print(LATENCY)') \
+	  > $(PNR_GATES)/sim.log 2>&1; \
 	  status=$$?; tail -3 $(PNR_GATES)/sim.log; exit $$status
 
 # every control output known after a reset from X, four-state with no random start: the RTL of
