@@ -1748,8 +1748,12 @@ the loop commits, confirms and rolls back, swaps and retires tables, applies
 lane maps, switches every bypass bit, takes a parity error, an overrun and a
 fault, and freezes and is released. The delay from each marker at the
 converter port to its appearance at the stream port is measured. The target
-is met when every delay equals ``BUILD.LATENCY`` (29 cycles), which is at most
-32. Every other test also checks each output frame at 29 cycles.
+is met when every delay equals the model's ``LATENCY`` (29 cycles), which is
+at most 32. The test runner passes the model's value to the testbench, whose
+stream checker compares every output frame at that latency and fails when it
+exceeds 32 cycles or differs from the RTL package's ``DATAPATH_LATENCY``. Every
+other replay test checks each output frame in the same way, so a latency that
+grows in the RTL and its package together fails them all.
 
 Target 4, DNL (``target_dnl``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1814,10 +1818,10 @@ applied by ``dv/tests/measure.py`` to the capture of a test marked
      - below −70 dBFS within 16 windows
    * - 3, latency
      - ``target_latency``, (16, 12), W = 10
-     - every output frame against the model's frame, in the cycle
-       ``DATAPATH_LATENCY`` after its input, through the events of the
-       latency target
-     - 29 cycles
+     - every output frame against the model's frame, in the cycle the
+       model's latency after its input, through the events of the latency
+       target
+     - the model's 29 cycles, at most 32
    * - 4, DNL
      - ``target_dnl_short``, (4, 10), W = 14
      - residual DNL of each channel once its table from a run of 2^18
