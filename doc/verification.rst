@@ -1816,6 +1816,13 @@ applied by ``dv/tests/measure.py`` to the capture of a test marked
        and 1787 MHz, taken after 12, 14 and 16 windows of adaptation from
        reset coefficients
      - below −70 dBFS within 16 windows
+   * - 2, convergence
+     - ``target_convergence_cycles``, (16, 12), W = 12
+     - cycles from the first valid frame to the first decision point from
+       which every sweep of six −1 dBFS tones (100, 401, 799, 1013, 1201 and
+       1800 MHz) on the active generation meets the spur limit, adapting from
+       reset coefficients on the multitone of target 2 for 20 windows
+     - 131,536 cycles, 16 periods of 2^12 + 4096 + 29 cycles
    * - 3, latency
      - ``target_latency``, (16, 12), W = 10
      - every output frame against the model's frame, in the cycle the
@@ -1829,8 +1836,13 @@ applied by ``dv/tests/measure.py`` to the capture of a test marked
      - below 0.1 LSB RMS
 
 Note that ``target_convergence_short`` counts windows, not cycles, and its
-windows are 2^12 frames long. The convergence time in cycles is judged only
-by the long runs.
+windows are 2^12 frames long. ``target_convergence_cycles`` counts cycles
+against the limit of 16 periods at its own W, as target 2 does at W = 16. Its
+plant is drawn within target 1's ranges on seed 612. On the RTL of this
+version it converged at cycle 16,442, the second decision point, and every
+later sweep was at or below −72.2 dBFS (``make test``). Its top-level twin
+compares the run with the model bit for bit and takes no measurement, because
+its first period runs at the reset W.
 
 Gate level and reset from X
 ---------------------------
