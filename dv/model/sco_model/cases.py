@@ -598,6 +598,14 @@ class CaseBuilder:
             self.stuck_lanes[int(lane)] = self.build.mid_code + int(from_mid)
         for lane in step.get("release_lanes", []):
             self.stuck_lanes.pop(int(lane), None)
+        # a step of the converter's errors from the next frame on
+        channels = self.build.channels
+        if "skew_ps" in step:
+            self.plant.skew = tile(step["skew_ps"], channels) * PICOSECOND
+        if "gain_error" in step:
+            self.plant.gain = 1.0 + tile(step["gain_error"], channels)
+        if "offset_lsb" in step:
+            self.plant.offset = tile(step["offset_lsb"], channels)
         dead = set(self.plant.dead) | {int(channel) for channel in step.get("dead", [])}
         dead -= {int(channel) for channel in step.get("alive", [])}
         self.plant.dead = tuple(sorted(dead))
@@ -1095,6 +1103,36 @@ def skew_errors(build, core, plant, excluded):
     return float(np.sqrt(np.mean(error_ps ** 2))), float(abs(slope) * (build.channels - 1))
 
 
+def check_degraded_hold(core, offsets_move=False, release=False):
+    """Gains and skews unchanged at the decision points that see a channel excluded, rollbacks
+    aside. With offsets_move, offsets commit there, and with release, gains and skews commit
+    again once the mask has cleared."""
+    problems = []
+    held = offsets = 0
+    adapted = set()
+    previous = None
+    for record in core.windows:
+        masked = any(core.excluded(core.mask_at(record.period.decision - 1)))
+        if previous is not None and not record.outcome.event.rollback:
+            changed = {kind for kind in ("offset", "gain", "skew")
+                       if list(getattr(record.active, kind)) != list(getattr(previous, kind))}
+            if masked:
+                held += 1
+                offsets += "offset" in changed
+                for kind in sorted(changed - {"offset"}):
+                    problems.append(f"window {record.period.index}: {kind} committed with a channel excluded")
+            elif held:
+                adapted |= changed
+        previous = record.active
+    if not held:
+        problems.append("no decision point with a channel excluded")
+    elif offsets_move and not offsets:
+        problems.append("no offset commit with a channel excluded")
+    if release and not {"gain", "skew"} <= adapted:
+        problems.append(f"after the mask cleared only {sorted(adapted)} committed")
+    return problems
+
+
 def check_expectations(build, spec, builder, core):
     expect = spec.get("expect", {})
     problems = check_monotone(core)
@@ -1150,7 +1188,12 @@ def check_expectations(build, spec, builder, core):
     if expect.get("dead_bound"):
         problems += check_dead_bound(builder, core)
 
-    if expect.get("interferer_invalid"):
+    # the degraded hold of the 4-way build takes the place of an invalid window
+    degraded = expect.get("degraded_hold") and build.channels == 4
+    if degraded:
+        problems += check_degraded_hold(core, expect.get("degraded_offsets", False),
+                                        expect.get("degraded_release", False))
+    if expect.get("interferer_invalid") and not degraded:
         problems += check_interferer(builder, core)
     if expect.get("interferer_valid"):
         problems += check_interferer(builder, core, valid=True)
