@@ -1127,9 +1127,11 @@ The window is 2^12 frames unless the line states otherwise.
    * - ``interferer_three_eighths_four``
      - top
      - the scenario of ``interferer_three_eighths`` on the build (4, 12)
-     - as ``interferer_stuck_bands``. Known issue: the filled stream reads
-       about 0.52, so the windows are valid and the gain kind commits under
-       the interferer, and the sweep after it reads −38.5 dBFS
+     - gains and skews unchanged at every decision point with channel 1
+       excluded, and the sweep of ``interferer_stuck_bands`` below −70 dBFS.
+       The windows of the interferer may be valid, because the filled stream
+       reads about 0.52. On the model the sweep reads −94.4 dBFS at worst,
+       and the test stays a known issue until it has passed on the RTL
    * - ``interferer_near_three_eighths``
      - top
      - W = 10, builds (8, 12) and (16, 12), channel 1 stuck and excluded, then
@@ -1139,17 +1141,56 @@ The window is 2^12 frames unless the line states otherwise.
    * - ``interferer_near_three_eighths_four``
      - top
      - the scenario of ``interferer_near_three_eighths`` on the build (4, 12)
-     - as ``interferer_stuck_bands``. Known issue: the windows that fall near
-       the worst phase are valid, as at exactly 3fs/8
+     - as ``interferer_three_eighths_four``. On the model the sweep reads
+       −92.2 dBFS at worst
    * - ``eighth_tone_excluded``
      - top
      - (4, 12), W = 10, channel 1 stuck and excluded, then an in-band tone at
        exactly 1.6 GHz (fs/8) over the other in-band tones, at the phase that
        gives the included slots the samples of ``interferer_three_eighths``
      - after the tone, every interleaving spur of −1 dBFS tones from 237 to
-       1787 MHz through the committed generation below −70 dBFS. Known issue:
-       the gain and skew kinds commit the tone's fixed power pattern, and the
-       sweep reads −38.5 dBFS
+       1787 MHz through the committed generation below −70 dBFS, and gains
+       and skews unchanged while channel 1 is excluded. On the model the sweep
+       reads −89.4 dBFS at worst, where it read −38.5 dBFS before the
+       degraded hold
+   * - ``degraded_release``
+     - top
+     - (4, 12), W = 10, the loop settled on in-band tones, channel 1 stuck and
+       excluded, then a step of the plant's offsets, then channel 1 recovered,
+       ``EXCLUDE`` cleared and a step of the gains and skews
+     - one ``LOG_KIND_DEGRADED`` entry for the gains and one for the skews,
+       gains and skews unchanged and offsets committed while channel 1 is
+       excluded, and gains and skews committed again after the clear
+   * - ``shadow_bad_rollback``
+     - top
+     - (16, 12), W = 10, a software commit of gains 1.5% off on channels 3
+       and 4 after six windows on a −1 dBFS tone
+     - one ``LOG_ROLLBACK_METRIC`` at the first check window and no
+       ``LOG_CHECK_REPEAT``, because a software commit is never fine
+   * - ``check_repeat_rollback``
+     - top
+     - (16, 12), W = 10, ``CHECK_SHIFT`` = 0, a skew step of 1 ps on
+       channels 0 and 8 after six windows
+     - ``LOG_CHECK_REPEAT`` at the check window and ``LOG_ROLLBACK_METRIC``
+       at the next one
+   * - ``check_repeat_confirm``
+     - top
+     - as ``check_repeat_rollback``, with the skews stepped back after one
+       window
+     - ``LOG_CHECK_REPEAT`` and no rollback
+   * - ``restart``
+     - top
+     - (16, 12), W = 10, ``MU_SHIFT_MAX`` 3 for every kind,
+       ``RESTART_SHIFT`` = 2 and gain and skew limits of 128, ten windows on
+       a −1 dBFS tone at 1013 MHz, a record, then skew steps of up to 2 ps and
+       gain steps of 0.5% and a record after four more windows
+     - at least one ``LOG_RESTART``, and every interleaving spur of both
+       records below −70 dBFS. On the model the second record reads
+       −73.0 dBFS, and with the restart limits at 0 it reads −53.7 dBFS
+   * - ``restart_none``
+     - top
+     - the run of ``restart`` without the step
+     - no ``LOG_RESTART``, and both records below −70 dBFS
    * - ``dead_gaussian_short``
      - core
      - W = 10, Gaussian traffic at −12 dBFS from 108 MHz to 1794 MHz with
@@ -1239,6 +1280,40 @@ Corner cases
      - ``dp_parity``, ``retire_parity``
      - the sample's delta is zero, its TUSER flag and channel flag are set,
        the window is invalid and the table is retired
+
+Interferers with one channel excluded
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The degraded hold applies to the 4-way build alone. The model test
+``test_alias_excluded.py`` shows why the 8-way and 16-way builds need no such
+hold. Two tones can give one slot the same samples only when their
+frequencies differ by a multiple of fs/M or add up to one. Away from the
+multiples of fs/(2M) the weights of every included slot must then agree,
+which two neighboring included slots allow only for the tone itself. On the
+multiples of fs/(2M) each slot holds a real weight, and with one slot left
+out the weights of all multiples of one parity satisfy exactly one linear
+relation, which holds every one of them. One interferer can therefore stand
+in for an in-band tone only where the parity has two multiples, which is
+fs/8 and 3fs/8 in the 4-way build. In the 8-way and 16-way builds no single
+interferer above fs/6 does, on a grid of fs/(64M) and for every excluded
+channel.
+
+The slot powers are a weaker test. The tone on k·fs/(2M) and its mirror on
+fs/2 − k·fs/(2M) give the same pattern of slot powers in every build, with or
+without an excluded channel, so the power sums alone never separate them. The
+difference sums do, through the out-of-band test. On the model, in the builds
+(8, 12) and (16, 12) with channel 1 stuck and excluded, the mirror of fs/(2M)
+(5.6 and 6.0 GHz) at −20 dBFS over the in-band tones of
+``eighth_tone_excluded`` made every one of its windows invalid at four
+phases, and the gains and skews did not change. The tone at fs/8 of
+``eighth_tone_excluded`` itself left every spur of the sweep below
+−90 dBFS in both builds. An in-band tone at exactly fs/(2M) (800 MHz in the
+8-way build, 400 MHz in the 16-way build) at −20 dBFS over the same tones does
+commit a gain and skew pattern, and the sweep after it reads −37.5 and
+−41.2 dBFS. It does so with every channel converting as well (−40.9 and
+−46.3 dBFS), so it is the limit stated for tones on k·fs/(2M) in the
+estimators and not an effect of the exclusion. The same tone in the 4-way
+build with no channel excluded leaves the sweep at −91.0 dBFS.
 
 Formal proofs
 -------------
