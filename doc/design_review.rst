@@ -428,3 +428,26 @@ of long runs that the README lists. Every other test named runs in
      - low
      - The bound is stated for windows with no reason from 1 to 9.
      - none needed
+   * - DR-33
+     - ``target_latency`` and every replay test compared each output frame in
+       the cycle ``DATAPATH_LATENCY`` after its input, a constant of the RTL
+       package. A latency that grew in the package and the RTL together, even
+       past 32 cycles, would still have passed.
+     - medium
+     - The test runner passes the model's latency to the testbench, whose
+       stream checker compares every frame at that latency and fails when it
+       exceeds the specification's 32 cycles or differs from the package.
+     - target_latency and every other replay test
+   * - DR-34
+     - In the 8-way and 16-way builds, an in-band tone at exactly fs/(2M)
+       (800 MHz and 400 MHz) at −20 dBFS over in-band tones at −18 dBFS,
+       with channel 1 excluded, passes every gate and commits a gain and skew
+       pattern. The sweep after it reads −37.5 and −41.2 dBFS on the model.
+     - medium
+     - None. The same tone commits the same kind of pattern with every
+       channel converting (−40.9 and −46.3 dBFS), which the estimators'
+       specification states for tones on k·fs/(2M), so the exclusion adds no
+       case and the degraded hold is not extended. No single interferer above
+       fs/6 gives the included slots of these builds the samples of an
+       in-band tone, and the mirror of fs/(2M) about fs/4 is refused.
+     - test_alias_excluded in the model's tests
