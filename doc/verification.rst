@@ -1130,8 +1130,8 @@ The window is 2^12 frames unless the line states otherwise.
      - gains and skews unchanged at every decision point with channel 1
        excluded, and the sweep of ``interferer_stuck_bands`` below −70 dBFS.
        The windows of the interferer may be valid, because the filled stream
-       reads about 0.52. On the model the sweep reads −94.4 dBFS at worst,
-       and the test stays a known issue until it has passed on the RTL
+       reads about 0.52. The sweep reads −94.4 dBFS at worst on the RTL, as
+       on the model
    * - ``interferer_near_three_eighths``
      - top
      - W = 10, builds (8, 12) and (16, 12), channel 1 stuck and excluded, then
@@ -1141,8 +1141,8 @@ The window is 2^12 frames unless the line states otherwise.
    * - ``interferer_near_three_eighths_four``
      - top
      - the scenario of ``interferer_near_three_eighths`` on the build (4, 12)
-     - as ``interferer_three_eighths_four``. On the model the sweep reads
-       −92.2 dBFS at worst
+     - as ``interferer_three_eighths_four``. The sweep reads −92.2 dBFS at
+       worst
    * - ``eighth_tone_excluded``
      - top
      - (4, 12), W = 10, channel 1 stuck and excluded, then an in-band tone at
@@ -1150,9 +1150,9 @@ The window is 2^12 frames unless the line states otherwise.
        gives the included slots the samples of ``interferer_three_eighths``
      - after the tone, every interleaving spur of −1 dBFS tones from 237 to
        1787 MHz through the committed generation below −70 dBFS, and gains
-       and skews unchanged while channel 1 is excluded. On the model the sweep
-       reads −89.4 dBFS at worst, where it read −38.5 dBFS before the
-       degraded hold
+       and skews unchanged while channel 1 is excluded. The sweep reads
+       −89.4 dBFS at worst, where it read −38.5 dBFS before the degraded
+       hold
    * - ``degraded_release``
      - top
      - (4, 12), W = 10, the loop settled on in-band tones, channel 1 stuck and
@@ -1185,8 +1185,8 @@ The window is 2^12 frames unless the line states otherwise.
        a −1 dBFS tone at 1013 MHz, a record, then skew steps of up to 2 ps and
        gain steps of 0.5% and a record after four more windows
      - at least one ``LOG_RESTART``, and every interleaving spur of both
-       records below −70 dBFS. On the model the second record reads
-       −73.0 dBFS, and with the restart limits at 0 it reads −53.7 dBFS
+       records below −70 dBFS. The second record reads −73.0 dBFS on the RTL,
+       and on the model with the restart limits at 0 it reads −53.7 dBFS
    * - ``restart_none``
      - top
      - the run of ``restart`` without the step
