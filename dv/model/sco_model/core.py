@@ -301,7 +301,7 @@ class CoreModel:
 
     # commands
 
-    def run(self, commands):
+    def run(self, commands, finish=True):
         frames = []
         for command in commands:
             if isinstance(command, Frame):
@@ -323,7 +323,7 @@ class CoreModel:
                 self.command(command)
         if frames:
             self._frames_of(frames)
-        return self.finish()
+        return self.finish() if finish else None
 
     def _frames_of(self, frames):
         lanes = self.build.lanes

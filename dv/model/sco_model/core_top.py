@@ -1,3 +1,5 @@
+import copy
+import functools
 import pathlib
 from dataclasses import dataclass
 
@@ -790,9 +792,20 @@ def refusing_core(build):
     """The core model behind the register file, which refuses a commit request or a shadow
     write on the state that the access meets, as the register descriptions state."""
     core = checked_core(build)
-    apply_commands = core._apply_commands
+    core._apply_commands = Refusals(core).apply
+    Counts(core)
+    return core
 
-    def refused(command, cycle):
+
+# The hooks are bound methods of objects that hold the core, not closures, so that a deep copy
+# of the core takes its own hooks along.
+class Refusals:
+    def __init__(self, core):
+        self.core = core
+        self.apply_commands = core._apply_commands
+
+    def refused(self, command, cycle):
+        core = self.core
         owned = core._software_owns()
         waiting = core.requests
         if isinstance(command, ShadowWrite):
@@ -806,52 +819,50 @@ def refusing_core(build):
             return busy or not core.tables.verified or core._spare_locked(cycle)
         return busy
 
-    def apply(cycle):
+    def apply(self, cycle):
+        core = self.core
         kept = []
         for command in core.commands:
-            command_refused = refused(command, cycle)
+            command_refused = self.refused(command, cycle)
             if isinstance(command, (SwReq, ShadowWrite)):
                 command.refused = command_refused
             if not command_refused:
                 kept.append(command)
         core.commands = kept
-        apply_commands(cycle)
-
-    core._apply_commands = apply
-    record_counts(core)
-    return core
+        self.apply_commands(cycle)
 
 
-def record_counts(core):
+class Counts:
     """Keeps what the event counters and PARITY count, since the model's own lists are trimmed at
     decision points: the channels of every parity event, and the commits, table swaps and
     rollbacks that each token carries."""
-    core.parity_masks = []
-    core.commit_log = []
-    carried = []
-    parity_seen = core.stream.parity
 
-    def parity(first, flags, channels):
+    def __init__(self, core):
+        self.core = core
+        self.carried = []
+        core.parity_masks = []
+        core.commit_log = []
+        self.parity_seen = core.stream.parity
+        core.stream.parity = self.parity
+        for name, kind in (("commit_coefficients", "commit"), ("commit_table", "table"), ("rollback", "rollback")):
+            setattr(core.coef, name, functools.partial(self.counted, kind, getattr(core.coef, name)))
+        self.token = core._token
+        core._token = self.counted_token
+
+    def parity(self, first, flags, channels):
+        core = self.core
         before = len(core.parity_events)
-        parity_seen(first, flags, channels)
+        self.parity_seen(first, flags, channels)
         core.parity_masks += core.parity_events[before:]
-    core.stream.parity = parity
 
-    for name, kind in (("commit_coefficients", "commit"), ("commit_table", "table"), ("rollback", "rollback")):
-        method = getattr(core.coef, name)
+    def counted(self, kind, method, *args, **kwargs):
+        self.carried.append(kind)
+        return method(*args, **kwargs)
 
-        def counted(*args, method=method, kind=kind, **kwargs):
-            carried.append(kind)
-            return method(*args, **kwargs)
-        setattr(core.coef, name, counted)
-
-    token = core._token
-
-    def counted_token(cycle, generation, software):
-        core.commit_log.extend((cycle, kind) for kind in carried)
-        carried.clear()
-        return token(cycle, generation, software)
-    core._token = counted_token
+    def counted_token(self, cycle, generation, software):
+        self.core.commit_log.extend((cycle, kind) for kind in self.carried)
+        self.carried.clear()
+        return self.token(cycle, generation, software)
 
 
 def fifo_at(core, cycle):
@@ -881,21 +892,24 @@ def build_top_case(build, spec, warm_up=True):
     builder.feed()
     translator.idle_until(max(translator.cycle, translator.timeline.free) + 8)
 
-    # the final state, then the readback, whose pops the model must see as well
-    first = port_commands(translator.out) + [command for cycle in sorted(translator.pending)
-                                             for command in translator.pending[cycle]]
-    probe = refusing_core(build)
-    probe.run([command for command in first if not isinstance(command, TopAccess)])
-    start = translator.cycle
-    final = {}
-    readback(translator, probe, final, build, first)
-    translator.idle_until(translator.timeline.free + DRAIN)
-    commands = translator.finish()
-
+    # The model runs once. A copy at the end of the scenario holds the final state that the
+    # readback reads, and the model goes on through the readback, whose pops it must see.
+    if translator.pending:
+        raise StimulusError(f"commands left after the scenario at cycles {sorted(translator.pending)}")
+    scenario = len(translator.out)
+    first = port_commands(translator.out)
     core = refusing_core(build)
     core.snapshot_changes = builder.snapshot_changes
-    core.run(port_commands(commands))
-    final["core"] = core
+    core.run(first, finish=False)
+    probe = copy.deepcopy(core)
+    probe.finish()
+    start = translator.cycle
+    final = {"core": core}
+    readback(translator, probe, final, build, first)
+    del probe
+    translator.idle_until(translator.timeline.free + DRAIN)
+    commands = translator.finish()
+    core.run(port_commands(commands[scenario:]))
     snap_values(translator, core)
     last = max((cycle for cycle, kind, _ in core.events if kind != "snap"), default=0)
     if last >= start:
