@@ -901,7 +901,10 @@ def build_top_case(build, spec, warm_up=True):
     core = refusing_core(build)
     core.snapshot_changes = builder.snapshot_changes
     core.run(first, finish=False)
-    probe = copy.deepcopy(core)
+    # the lists kept for every frame hold plain numbers, so a shallow copy of each stands for a
+    # deep one and saves most of the copy's time
+    rows = (core.frame_cycles, core.frame_valid, core.frame_shown, core.out_tuser)
+    probe = copy.deepcopy(core, {id(row): list(row) for row in rows})
     probe.finish()
     start = translator.cycle
     final = {"core": core}
