@@ -398,9 +398,11 @@ Misses, each listed with its best figure after two attempts:
   afterwards passed 7 of 7. The limit is now 30 minutes a proof. Cuts made
   in this version: the model writes its vectors about twice as fast (the same
   files byte for byte), two proofs run on another SMT solver, and the mutants
-  take the reference verdicts of `make test` for the same sources. Left: the
-  top-level vectors run the core model twice, about 64% of their generation,
-  and the `sco_skew_pass` instances take 97 s of each slang lint run.
+  take the reference verdicts of `make test` for the same sources. Since that
+  run the top-level vectors come from one run of the core model instead of
+  two (the same files byte for byte). The two-core time was not measured with
+  this cut. Left: the `sco_skew_pass` instances take 97 s of each slang lint
+  run.
 
 Calibration limits, each stated in the specification with a test that shows
 it:
