@@ -403,11 +403,12 @@ Misses, each listed with its best figure after two attempts:
   afterwards passed 7 of 7. The limit is now 30 minutes a proof. Cuts made
   in this version: the model writes its vectors about twice as fast (the same
   files byte for byte), two proofs run on another SMT solver, and the mutants
-  take the reference verdicts of `make test` for the same sources. After
-  that run, the slang step of `make lint` on (16, 12) went from 77.5 s of
-  processor time to 4.6 s, because slang no longer runs the row count of the
-  skew passes' compressor tree up to its step limit. Left: the top-level
-  vectors run the core model twice, about 64% of their generation.
+  take the reference verdicts of `make test` for the same sources. Since that
+  run the top-level vectors come from one run of the core model instead of
+  two (the same files byte for byte), and the slang step of `make lint` on
+  (16, 12) went from 77.5 s of processor time to 4.6 s, because slang no
+  longer runs the row count of the skew passes' compressor tree up to its
+  step limit.
 
 Calibration limits, each stated in the specification with a test that shows
 it:
