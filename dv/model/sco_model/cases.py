@@ -3,6 +3,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from .broadband import BANDS, BLOCK_LOG2, BlockNoise
 from .build import GAIN_FRAC, SAMPLE_RATE
 from .fixed import entry_delta, make_entry
 from .generation import Generation, StimulusError
@@ -266,6 +267,12 @@ class CaseBuilder:
                                spec.get("level_dbfs", -12.0), int(self.rng.integers(1 << 31)),
                                period=1 << spec.get("period_log2", 17),
                                gap=SAMPLE_RATE / (2 * build.channels) if spec.get("alias_gap") else None)
+        elif kind == "broadband":
+            low, high, level = BANDS[spec.get("band", "docsis")]
+            seed = spec["seed"] if "seed" in spec else int(self.rng.integers(1 << 31))
+            analog = BlockNoise(spec.get("low_mhz", low / 1e6) * 1e6, spec.get("high_mhz", high / 1e6) * 1e6,
+                                spec.get("level_dbfs", level), seed,
+                                block_log2=spec.get("block_log2", BLOCK_LOG2))
         else:
             raise StimulusError(f"unknown signal kind {kind}")
         lanemap = spec.get("lanemap")
