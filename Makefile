@@ -16,7 +16,7 @@ VERILATOR_CACHE = OBJCACHE=ccache CCACHE_DIR=$(CURDIR)/build/ccache CCACHE_NOHAS
   CCACHE_SLOPPINESS=pch_defines,time_macros
 endif
 
-.PHONY: all ci lint test test-long elab formal mutants coverage model-test model-targets synth pnr clean
+.PHONY: all ci lint test test-long elab formal mutants coverage model-test model-targets model-broadband synth pnr clean FORCE
 
 all: lint test elab
 
@@ -73,6 +73,29 @@ model-targets:
 	cd dv/model && python3 targets.py --window-log2 16 --windows 16 --seeds 1,2,3
 	cd dv/model && python3 targets.py --build 8,12 --window-log2 16 --windows 16 --seeds 1
 	cd dv/model && python3 targets.py --build 4,12 --window-log2 16 --windows 16 --seeds 1
+
+# long closed-loop runs of the model on broadband traffic that never repeats, outside continuous
+# integration, one table each in build/broadband. A W = 16 window of the (16, 12) build takes 3 to
+# 5 s, so the seven runs take several processor-hours; make -j runs them side by side.
+BROADBAND_SWEEP = --sweep-every 2 --tones 100.3,1003.3,1799.8 --mu-shift 4,8,8
+BROADBAND_docsis_16_12 = --kind docsis --windows 700 --settle 400
+BROADBAND_flat_16_12 = --kind flat --windows 700 --settle 400
+BROADBAND_docsis_8_12 = --build 8,12 --kind docsis --windows 256
+BROADBAND_flat_8_12 = --build 8,12 --kind flat --windows 256
+BROADBAND_docsis_4_12 = --build 4,12 --kind docsis --windows 256
+BROADBAND_flat_4_12 = --build 4,12 --kind flat --windows 256
+BROADBAND_docsis_drift = --kind docsis --windows 384 --settle 256 --branch-at 256 \
+  --variant "step 257 1 0.005" --variant "ramp 257 0.001 0.000005"
+BROADBAND_RUNS = docsis_16_12 flat_16_12 docsis_8_12 flat_8_12 docsis_4_12 flat_4_12 docsis_drift
+
+model-broadband: $(BROADBAND_RUNS:%=build/broadband/%.txt)
+
+build/broadband/%.txt: FORCE
+	@mkdir -p $(@D)
+	cd dv/model && python3 broadband_loop.py $(BROADBAND_$*) $(BROADBAND_SWEEP) --out $(CURDIR)/$@ \
+	  > $(CURDIR)/build/broadband/$*.log
+
+FORCE:
 
 # synthesis reads the whole design, no latch, loop, undriven or multiply driven net
 elab: | build
