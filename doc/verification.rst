@@ -1629,6 +1629,63 @@ k·fs/(2M) does not leave a fixed quantization error per channel that would
 read as an offset spur. Targets 1 and 2 use no per-level reference errors,
 and target 4 adds them.
 
+Broadband traffic that never repeats (signal kind ``broadband``) is built
+from blocks of B = 2^15 samples. Block b is a random Fourier series of period
+2B with independent complex Gaussian amplitudes on every bin of fs/(2B)
+(195 kHz) in the band, drawn from the traffic seed and b and scaled so that
+every block holds exactly the stated power. The block is weighted up over the
+B samples before b·B and down over the B samples after it by cos θ and sin θ
+of one angle, which has no slope at either end, so two independent blocks
+overlap at every instant and the power stays constant. A window of 2^W
+frames holds 2^(W+5)/B independent blocks, and its spectrum is therefore
+continuous at the window's resolution. The plant evaluates the series at each
+channel's skewed instants exactly, with the delay applied as a phase to every
+bin. The band noise of the existing broadband scenarios repeats every 2^17 or
+2^24 samples and is kept for them. There are two kinds of broadband traffic:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 20 40
+
+   * - Kind
+     - Band
+     - RMS level
+     - Clipping
+   * - ``docsis``
+     - 108 MHz to 1794 MHz
+     - −15 dBFS (257 LSB at N = 12)
+     - none: at the corners of the plant's gain and offset ranges the rails
+       are 7.7 standard deviations away
+   * - ``flat``
+     - 5 MHz to 1.8 GHz
+     - −9 dBFS (512 LSB at N = 12)
+     - at the corners 3.9 standard deviations away, about one sample in
+       10^4, below the limit of the clipping verdict
+
+The model's tests (``test_broadband.py``) check both kinds against these
+limits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Limit
+   * - flatness, average of 64 segments of 8192 samples, groups of 16 bins
+       (25 MHz) in the band
+     - within 1 dB of the in-band mean, the two halves of the band within
+       0.2 dB of each other
+   * - outside the band by more than 10 MHz
+     - 80 dB below the in-band density
+   * - level over 2^19 samples
+     - within 0.05 dB of the stated level
+   * - ``docsis`` through the plant with every gain at +2% and every offset
+       at +8 LSB, one window of 2^21 samples
+     - no sample over range
+   * - two consecutive windows of one channel, 2^17 samples each
+     - not equal, correlation below 0.01. The same seed gives the same
+       record in any order of evaluation
+
 Spurs
 ~~~~~
 
