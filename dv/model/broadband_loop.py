@@ -73,6 +73,8 @@ class Drift:
 class Totals:
     commits: int = 0
     rollbacks: int = 0
+    repeats: int = 0
+    restarts: int = 0
     spurs: list = field(default_factory=list)
     rows: list = field(default_factory=list)
     fault_windows: list = field(default_factory=list)
@@ -88,7 +90,6 @@ class LoopRun:
         self.plant = draw_plant(self.build, args.seed, args.noise_lsb)
         self.traffic = (docsis_band if args.kind == "docsis" else flat_band)(args.seed + 100)
         self.tones = SWEEP_MHZ if args.tones is None else tuple(float(text) for text in args.tones.split(","))
-        self.shifts = None if args.mu_shift is None else [int(text) for text in args.mu_shift.split(",")]
         rng = np.random.default_rng(args.seed + 7)
         self.direction = rng.choice((-1.0, 1.0), size=(2, self.build.channels))
         self.step_rng = np.random.default_rng(args.seed + 11)
@@ -100,7 +101,11 @@ class LoopRun:
 
         core = CoreModel(self.build, keep_output=False)
         core.command(CfgSet("window_log2", args.window_log2))
-        for name, value in parse_cfg(args.cfg).items():
+        cfg = parse_cfg(args.cfg)
+        if args.mu_shift is not None:
+            offset, gain, skew = (int(text) for text in args.mu_shift.split(","))
+            cfg["mu_shift_max"] = offset | gain << 4 | skew << 8
+        for name, value in cfg.items():
             core.command(CfgSet(name, value))
         core.command(Ctrl(True, False, False, False))
         self.core = core
@@ -111,8 +116,7 @@ class LoopRun:
         return self.plant.convert(self.traffic, first, count)
 
     def _tap(self):
-        # record the mean-removed residual of every kind, and set the largest step size shift per
-        # kind where the model has one field for all kinds
+        # record the mean-removed residual of every kind at each decision point
         unit = self.core.coef
         limit = type(unit).limit.__get__(unit)
 
@@ -123,15 +127,10 @@ class LoopRun:
             return result
 
         unit.limit = recorded
-        if self.shifts is not None:
-            def step_shift(kind, cfg):
-                return min((unit.acquisition[kind] + 1).bit_length() - 1, self.shifts[kind])
-
-            unit.step_shift = step_shift
 
     def branch(self, drift):
         unit = self.core.coef
-        patched = {name: unit.__dict__.pop(name) for name in ("limit", "step_shift") if name in unit.__dict__}
+        patched = {"limit": unit.__dict__.pop("limit")}
         twin = copy.copy(self)
         twin.core, twin.plant, twin.traffic = copy.deepcopy((self.core, self.plant, self.traffic))
         twin.totals = copy.deepcopy(self.totals)
@@ -157,8 +156,15 @@ class LoopRun:
             elif event.action == coef_unit.ACTION_COMMIT:
                 action = "commit"
                 totals.commits += 1
+            elif event.check_repeat:
+                action = "repeat"
+                totals.repeats += 1
             elif event.confirm:
                 action = "confirm"
+            for kind in range(3):
+                if event.restart[kind]:
+                    action += f",restart:{KINDS[kind]}"
+                    totals.restarts += 1
         shift = [core.coef.step_shift(kind, core.cfg) for kind in range(3)]
         updates = {}
         for kind, (centered, included, fraction) in self.centered.items():
@@ -177,7 +183,7 @@ class LoopRun:
             totals.fault_windows.append(self.seen)
         line = (f"{self.seen} {int(record.verdict.valid)} {action} {shift[0]} {shift[1]} {shift[2]} "
                 f"{record.metric} {level:.2f} {tone:.1f} {totals.commits} {totals.rollbacks} "
-                f"{core.faults.bits:x}")
+                f"{totals.repeats} {totals.restarts} {core.faults.bits:x}")
         totals.rows.append((self.seen, action, record.metric, updates))
         # the records are counted, not kept, and the frame history is cut to the last two periods,
         # which is further back than the core looks
@@ -219,10 +225,12 @@ def summary(run, settle, elapsed):
     rows = [row for row in totals.rows if row[0] > settle]
     if rows:
         metrics = [row[2] for row in rows]
-        actions = [row[1] for row in rows]
+        actions = [row[1].split(",")[0] for row in rows]
+        restarts = sum(row[1].count("restart") for row in rows)
         lines.append(f"settled metric mean {np.mean(metrics):.1f}, standard deviation {np.std(metrics):.1f}, "
                      f"rollbacks {actions.count('rollback')} in {len(rows)} windows "
-                     f"({actions.count('rollback') / len(rows):.3f} a window), commits {actions.count('commit')}")
+                     f"({actions.count('rollback') / len(rows):.3f} a window), repeated checks "
+                     f"{actions.count('repeat')}, restarts {restarts}, commits {actions.count('commit')}")
     lines.append(f"fault bits {run.core.faults.bits:x}, first raised after window "
                  f"{totals.fault_windows[0] if totals.fault_windows else 'none'}")
     for kind in range(3):
@@ -254,7 +262,7 @@ def parser():
     options.add_argument("--seed", type=int, default=1, help="plant seed; the traffic takes seed + 100")
     options.add_argument("--noise-lsb", type=float, default=0.3)
     options.add_argument("--cfg", action="append", default=[], help="NAME=VALUE of cal_cfg_t")
-    options.add_argument("--mu-shift", help="OFFSET,GAIN,SKEW largest step size shifts")
+    options.add_argument("--mu-shift", help="OFFSET,GAIN,SKEW fields of MU_SHIFT_MAX")
     options.add_argument("--sweep-every", type=int, default=1, help="windows between tone sweeps")
     options.add_argument("--tones", help="MHz, comma separated (the eleven of the target runs)")
     options.add_argument("--settle", type=int, help="last window before the settled part (half the run)")
@@ -271,7 +279,7 @@ def parser():
 def write(path, header, lines, tail):
     out = open(path, "w") if path else sys.stdout
     out.write("\n".join([header, "# window valid action u_off u_gain u_skew metric spur_dbfs tone_mhz "
-                         "commits rollbacks faults"] + lines + ["# " + text for text in tail]) + "\n")
+                         "commits rollbacks repeats restarts faults"] + lines + ["# " + text for text in tail]) + "\n")
     if path:
         out.close()
 
