@@ -1686,6 +1686,59 @@ limits:
      - not equal, correlation below 0.01. The same seed gives the same
        record in any order of evaluation
 
+``make model-broadband`` runs the model's closed loop from reset on each kind
+for hundreds of windows at W = 16, one window at a time, and after every
+second window applies the active generation and tables to −1 dBFS tones at
+100.3, 1003.3 and 1799.8 MHz through the same plant. The results of its
+(16, 12) runs on plant seed 1 are below. They were measured with the single
+check of every commit and no restart detector, before those rules of the
+step schedule were added to the model, with ``MU_SHIFT_MAX`` at 4, 8 and 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - ``docsis``
+     - ``flat``
+   * - worst spur after 16 windows
+     - −70.83 dBFS
+     - −56.31 dBFS
+   * - every later spur below −70 dBFS, from window
+     - 322
+     - 458
+   * - every later spur below −73 dBFS, from window
+     - 552
+     - 674
+   * - windows 401 to 700, worst spur and power mean
+     - −70.33 and −73.82 dBFS
+     - −69.94 and −75.01 dBFS
+   * - windows 401 to 700, metric mean and standard deviation
+     - 212.3 and 64.4
+     - 211.7 and 62.9
+   * - windows 401 to 700, rollbacks and faults
+     - none
+     - 1 rollback, no fault
+
+From window 256 of the ``docsis`` run, two copies of the loop went on with
+the plant changed (``--branch-at``). A step of every skew by up to ±1 ps and
+every gain by up to ±0.5% raised the worst spur to −50.65 dBFS, which then
+fell by 0.031 dB a window, a time constant of about 280 windows, to
+−54.67 dBFS at window 384. At that rate the settled step alone takes about
+620 windows to get below −70 dBFS. A ramp of every skew by 0.001 ps and every
+gain by 0.0005% a window left −67.84 dBFS at window 384, against −71.11 dBFS
+without it, and its effect was still growing.
+
+The long tests ``broadband_docsis`` and ``broadband_flat`` run 128 windows of
+each kind from reset on the same plant and traffic seeds, and judge the tones
+of target 1's broadband measurement at the decision points of the last eight
+windows. Both are listed as known issues, because the loop is still averaging
+at that point (−66.1 to −66.6 and −69.5 to −70.6 dBFS over windows 120 to 128
+in the runs above). They were not run. Their 8.9 million cycles would take
+about 24 minutes under Verilator and 11 minutes under the simulator at the
+rate of ``case3_alias_w12`` in ``dv/ci/durations.tsv``, and the model holds
+the whole run while it writes their vectors, as for ``target_spur_a``.
+
 Spurs
 ~~~~~
 
