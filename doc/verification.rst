@@ -1720,6 +1720,14 @@ step schedule were added to the model, with ``MU_SHIFT_MAX`` at 4, 8 and 8.
      - none
      - 1 rollback, no fault
 
+Runs of 200 windows on plant seed 2, with the restart detectors and the
+repeated check at their reset values, stayed below −70 dBFS from window 48
+(``docsis``) and 60 (``flat``), and over windows 101 to 200 left worst spurs
+of −72.99 and −71.62 dBFS with no restart, repeated check, rollback or fault.
+The detector values averaged by 2^−4 reached at most 5.7 and 9.8 units for
+the offsets, 156 and 149 for the gains and 111 and 93 for the skews, against
+reset limits of 32, 512 and 512.
+
 From window 256 of the ``docsis`` run, two copies of the loop went on with
 the plant changed (``--branch-at``). A step of every skew by up to ±1 ps and
 every gain by up to ±0.5% raised the worst spur to −50.65 dBFS, which then
