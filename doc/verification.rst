@@ -1720,8 +1720,9 @@ step schedule were added to the model, with ``MU_SHIFT_MAX`` at 4, 8 and 8.
      - none
      - 1 rollback, no fault
 
-Runs of 200 windows on plant seed 2, with the restart detectors and the
-repeated check at their reset values, stayed below −70 dBFS from window 48
+Runs of ``broadband_loop.py`` of 200 windows on plant seed 2, with tones
+every fourth window and the restart detectors and the repeated check at
+their reset values, stayed below −70 dBFS from window 48
 (``docsis``) and 60 (``flat``), and over windows 101 to 200 left worst spurs
 of −72.99 and −71.62 dBFS with no restart, repeated check, rollback or fault.
 The detector values averaged by 2^−4 reached at most 5.7 and 9.8 units for
