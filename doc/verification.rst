@@ -1729,6 +1729,125 @@ k·fs/(2M) does not leave a fixed quantization error per channel that would
 read as an offset spur. Targets 1 and 2 use no per-level reference errors,
 and target 4 adds them.
 
+Broadband traffic that never repeats (signal kind ``broadband``) is built
+from blocks of B = 2^15 samples. Block b is a random Fourier series of period
+2B with independent complex Gaussian amplitudes on every bin of fs/(2B)
+(195 kHz) in the band, drawn from the traffic seed and b and scaled so that
+every block holds exactly the stated power. The block is weighted up over the
+B samples before b·B and down over the B samples after it by cos θ and sin θ
+of one angle, which has no slope at either end, so two independent blocks
+overlap at every instant and the power stays constant. A window of 2^W
+frames holds 2^(W+5)/B independent blocks, and its spectrum is therefore
+continuous at the window's resolution. The plant evaluates the series at each
+channel's skewed instants exactly, with the delay applied as a phase to every
+bin. The band noise of the existing broadband scenarios repeats every 2^17 or
+2^24 samples and is kept for them. There are two kinds of broadband traffic:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 20 40
+
+   * - Kind
+     - Band
+     - RMS level
+     - Clipping
+   * - ``docsis``
+     - 108 MHz to 1794 MHz
+     - −15 dBFS (257 LSB at N = 12)
+     - none: at the corners of the plant's gain and offset ranges the rails
+       are 7.7 standard deviations away
+   * - ``flat``
+     - 5 MHz to 1.8 GHz
+     - −9 dBFS (512 LSB at N = 12)
+     - at the corners 3.9 standard deviations away, about one sample in
+       10^4, below the limit of the clipping verdict
+
+The model's tests (``test_broadband.py``) check both kinds against these
+limits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Limit
+   * - flatness, average of 64 segments of 8192 samples, groups of 16 bins
+       (25 MHz) in the band
+     - within 1 dB of the in-band mean, the two halves of the band within
+       0.2 dB of each other
+   * - outside the band by more than 10 MHz
+     - 80 dB below the in-band density
+   * - level over 2^19 samples
+     - within 0.05 dB of the stated level
+   * - ``docsis`` through the plant with every gain at +2% and every offset
+       at +8 LSB, one window of 2^21 samples
+     - no sample over range
+   * - two consecutive windows of one channel, 2^17 samples each
+     - not equal, correlation below 0.01. The same seed gives the same
+       record in any order of evaluation
+
+``make model-broadband`` runs the model's closed loop from reset on each kind
+for hundreds of windows at W = 16, one window at a time, and after every
+second window applies the active generation and tables to −1 dBFS tones at
+100.3, 1003.3 and 1799.8 MHz through the same plant. The results of its
+(16, 12) runs on plant seed 1 are below. They were measured with the single
+check of every commit and no restart detector, before those rules of the
+step schedule were added to the model, with ``MU_SHIFT_MAX`` at 4, 8 and 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - ``docsis``
+     - ``flat``
+   * - worst spur after 16 windows
+     - −70.83 dBFS
+     - −56.31 dBFS
+   * - every later spur below −70 dBFS, from window
+     - 322
+     - 458
+   * - every later spur below −73 dBFS, from window
+     - 552
+     - 674
+   * - windows 401 to 700, worst spur and power mean
+     - −70.33 and −73.82 dBFS
+     - −69.94 and −75.01 dBFS
+   * - windows 401 to 700, metric mean and standard deviation
+     - 212.3 and 64.4
+     - 211.7 and 62.9
+   * - windows 401 to 700, rollbacks and faults
+     - none
+     - 1 rollback, no fault
+
+Runs of ``broadband_loop.py`` of 200 windows on plant seed 2, with tones
+every fourth window and the restart detectors and the repeated check at
+their reset values, stayed below −70 dBFS from window 48
+(``docsis``) and 60 (``flat``), and over windows 101 to 200 left worst spurs
+of −72.99 and −71.62 dBFS with no restart, repeated check, rollback or fault.
+The detector values averaged by 2^−4 reached at most 5.7 and 9.8 units for
+the offsets, 156 and 149 for the gains and 111 and 93 for the skews, against
+reset limits of 32, 512 and 512.
+
+From window 256 of the ``docsis`` run, two copies of the loop went on with
+the plant changed (``--branch-at``). A step of every skew by up to ±1 ps and
+every gain by up to ±0.5% raised the worst spur to −50.65 dBFS, which then
+fell by 0.031 dB a window, a time constant of about 280 windows, to
+−54.67 dBFS at window 384. At that rate the settled step alone takes about
+620 windows to get below −70 dBFS. A ramp of every skew by 0.001 ps and every
+gain by 0.0005% a window left −67.84 dBFS at window 384, against −71.11 dBFS
+without it, and its effect was still growing.
+
+The long tests ``broadband_docsis`` and ``broadband_flat`` run 128 windows of
+each kind from reset on the same plant and traffic seeds, and judge the tones
+of target 1's broadband measurement at the decision points of the last eight
+windows. Both are listed as known issues, because the loop is still averaging
+at that point (−66.1 to −66.6 and −69.5 to −70.6 dBFS over windows 120 to 128
+in the runs above). They were not run. Their 8.9 million cycles would take
+about 24 minutes under Verilator and 11 minutes under the simulator at the
+rate of ``case3_alias_w12`` in ``dv/ci/durations.tsv``, and the model holds
+the whole run while it writes their vectors, as for ``target_spur_a``.
+
 Spurs
 ~~~~~
 
