@@ -307,8 +307,8 @@ package sco_pkg;
 
   // calibration configuration
   typedef struct packed {
-    logic [3:0]  kind_en;
-    logic [4:0]  window_log2;
+    logic [3:0] kind_en;
+    logic [4:0] window_log2;
     logic [2:0][3:0] mu_shift_max;
     logic [15:0] offset_limit;
     logic [15:0] offset_step;
@@ -319,30 +319,38 @@ package sco_pkg;
     logic [15:0] plaus_offset;
     logic [15:0] plaus_gain;
     logic [15:0] plaus_skew;
-    logic [7:0]  half_k;
-    logic [7:0]  var_k;
+    logic [7:0] half_k;
+    logic [7:0] var_k;
     logic [15:0] noise_cap;
-    logic [9:0]  oob_ratio;
-    logic [4:0]  clip_shift;
+    logic [9:0] oob_ratio;
+    logic [4:0] clip_shift;
     logic [15:0] silent_limit;
     logic [15:0] stuck_threshold;
-    logic [3:0]  dead_shift;
-    logic [3:0]  metric_margin;
+    logic [3:0] dead_shift;
+    logic [3:0] metric_margin;
     logic [15:0] metric_floor;
-    logic [3:0]  fault_rollbacks;
-    logic [3:0]  fault_bounds;
-    logic [4:0]  run_log2;
+    logic [3:0] fault_rollbacks;
+    logic [3:0] fault_bounds;
+    logic [4:0] run_log2;
     logic [15:0] exc_min;
     logic [15:0] ens_min;
-    logic [2:0]  smooth_shift;
+    logic [2:0] smooth_shift;
     logic [14:0] distinct_min;
-    logic [4:0]  rail_shift;
-    logic [3:0]  check_shift;
-    logic [2:0]  restart_shift;
-    logic [15:0] restart_offset;
-    logic [15:0] restart_gain;
+    logic [4:0] rail_shift;
+    logic [3:0] check_shift;
+    logic [2:0] restart_shift;
+    logic [14:0] restart_offset;
+    logic [14:0] restart_gain;
     logic [14:0] restart_skew;
   } cal_cfg_t;
+
+  // loop settings whose reset values the long model runs still size
+  localparam logic [2:0][3:0] MU_SHIFT_MAX_RESET = 12'h884;
+  localparam logic [3:0] CHECK_SHIFT_RESET = 4'd5;
+  localparam logic [2:0] RESTART_SHIFT_RESET = 3'd4;
+  localparam logic [14:0] RESTART_OFFSET_RESET = 15'd0;
+  localparam logic [14:0] RESTART_GAIN_RESET = 15'd512;
+  localparam logic [14:0] RESTART_SKEW_RESET = 15'd512;
 
   typedef struct packed {
     logic    adapt_en;
@@ -375,9 +383,9 @@ package sco_pkg;
 
   // window program result, stable from done to the decision point
   typedef struct packed {
-    logic                                        done;
-    logic [NUM_COEF_KINDS-1:0]                   held;
-    resid_vec_t [NUM_COEF_KINDS-1:0]             resid;
+    logic                            done;
+    logic [NUM_COEF_KINDS-1:0]       held;
+    resid_vec_t [NUM_COEF_KINDS-1:0] resid;
   } proposal_t;
 
   // window verdict, stable from done to the decision point but for a late software token
@@ -445,7 +453,7 @@ package sco_pkg;
   } sw_req_t;
 
   typedef struct packed {
-    logic  valid;
+    logic valid;
     kind_e kind;
     chan_t chan;
     logic [31:0] value;
@@ -590,7 +598,7 @@ package sco_pkg;
     cal_cfg_t cfg;
     cfg.kind_en         = 4'hf;
     cfg.window_log2     = 5'd16;
-    cfg.mu_shift_max    = 12'h884;
+    cfg.mu_shift_max    = MU_SHIFT_MAX_RESET;
     cfg.offset_limit    = 16'd512;
     cfg.offset_step     = 16'd256;
     cfg.gain_limit      = 16'd8192;
@@ -618,11 +626,11 @@ package sco_pkg;
     cfg.smooth_shift    = 3'd2;
     cfg.distinct_min    = 15'(1 << (CODE_WIDTH - 1));
     cfg.rail_shift      = 5'd6;
-    cfg.check_shift     = 4'd5;
-    cfg.restart_shift   = 3'd4;
-    cfg.restart_offset  = 16'd32;
-    cfg.restart_gain    = 16'd512;
-    cfg.restart_skew    = 15'd512;
+    cfg.check_shift     = CHECK_SHIFT_RESET;
+    cfg.restart_shift   = RESTART_SHIFT_RESET;
+    cfg.restart_offset  = RESTART_OFFSET_RESET;
+    cfg.restart_gain    = RESTART_GAIN_RESET;
+    cfg.restart_skew    = RESTART_SKEW_RESET;
     return cfg;
   endfunction
 

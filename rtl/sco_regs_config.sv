@@ -51,8 +51,8 @@ module sco_regs_config
       5,
       4,
       3,
-      16,
-      16,
+      15,
+      15,
       15
   };
   localparam int unsigned INDEX_WINDOW_LOG2 = 1;

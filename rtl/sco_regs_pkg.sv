@@ -90,7 +90,7 @@ package sco_regs_pkg;
   // register values
   localparam data_t ID_VALUE = 32'h5343_4F52;
   localparam logic [7:0] VERSION_MAJOR = 8'h01;
-  localparam logic [7:0] VERSION_MINOR = 8'h00;
+  localparam logic [7:0] VERSION_MINOR = 8'h01;
   localparam int unsigned SLOT_FIELD_W = 4;
   localparam int unsigned SLOTS_PER_REG = APB_DATA_W / SLOT_FIELD_W;
 

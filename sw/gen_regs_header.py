@@ -21,7 +21,7 @@ IRQ_BITS = ["FAULT", "LOG", "LOG_OVERFLOW", "WINDOW", "COMMIT", "ROLLBACK", "CON
 # (name, offset, [(field, msb, lsb, access, reset)])
 REGISTERS = [
     ("ID", 0x000, [("ID", 31, 0, "RO", 0x53434F52)]),
-    ("VERSION", 0x004, [("MAJOR", 15, 8, "RO", 0x01), ("MINOR", 7, 0, "RO", 0x00)]),
+    ("VERSION", 0x004, [("MAJOR", 15, 8, "RO", 0x01), ("MINOR", 7, 0, "RO", 0x01)]),
     ("BUILD", 0x008, [("LATENCY", 31, 24, "RO", LATENCY), ("CODE_WIDTH", 23, 16, "RO", CODE_WIDTH),
                       ("CHANNELS", 15, 8, "RO", CHANNELS), ("LANES", 7, 0, "RO", LANES)]),
     ("CTRL", 0x010, [("BYPASS_SKEW", 6, 6, "RW", 0), ("BYPASS_OGAIN", 5, 5, "RW", 0),
@@ -86,8 +86,8 @@ CONFIG = [
 CONFIG_HIGH = [
     ("CHECK_SHIFT", 4, 5, None, None),
     ("RESTART_SHIFT", 3, 4, None, None),
-    ("RESTART_OFFSET", 16, 32, None, None),
-    ("RESTART_GAIN", 16, 512, None, None),
+    ("RESTART_OFFSET", 15, 0, None, None),
+    ("RESTART_GAIN", 15, 512, None, None),
     ("RESTART_SKEW", 15, 512, None, None),
 ]
 

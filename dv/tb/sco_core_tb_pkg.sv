@@ -166,8 +166,8 @@ package sco_core_tb_pkg;
       "rail_shift":      cfg.rail_shift = 5'(value);
       "check_shift":     cfg.check_shift = 4'(value);
       "restart_shift":   cfg.restart_shift = 3'(value);
-      "restart_offset":  cfg.restart_offset = 16'(value);
-      "restart_gain":    cfg.restart_gain = 16'(value);
+      "restart_offset":  cfg.restart_offset = 15'(value);
+      "restart_gain":    cfg.restart_gain = 15'(value);
       "restart_skew":    cfg.restart_skew = 15'(value);
       default:           return 1'b0;
     endcase
