@@ -194,7 +194,7 @@ module sco_coef
   logic [LIMIT_W-1:0] step_cfg[NUM_COEF_KINDS];
   logic [LIMIT_W-1:0] limit_cfg[NUM_COEF_KINDS];
   logic [SHIFT_W-1:0] frac_bits[NUM_COEF_KINDS];
-  logic [LIMIT_W-1:0] restart_cfg[NUM_COEF_KINDS];
+  logic [$bits(cfg_i.restart_skew)-1:0] restart_cfg[NUM_COEF_KINDS];
 
   always_comb begin
     step_cfg[KIND_OFFSET]  = cfg_i.offset_step;
@@ -208,7 +208,7 @@ module sco_coef
     frac_bits[KIND_SKEW]   = SHIFT_W'(SKEW_RESID_FRAC);
     restart_cfg[KIND_OFFSET] = cfg_i.restart_offset;
     restart_cfg[KIND_GAIN] = cfg_i.restart_gain;
-    restart_cfg[KIND_SKEW] = LIMIT_W'(cfg_i.restart_skew);
+    restart_cfg[KIND_SKEW] = cfg_i.restart_skew;
   end
 
   // re-acquisition detectors, updated at the decision point from the first solver pass
@@ -217,6 +217,8 @@ module sco_coef
   logic        [NUM_COEF_KINDS-1:0] detect_update;
   logic        [NUM_COEF_KINDS-1:0] detect_exceed;
   detect_vec_t [NUM_COEF_KINDS-1:0] detect_value;
+  logic        [NUM_COEF_KINDS-1:0] remainder_commit;
+  logic        [NUM_COEF_KINDS-1:0] remainder_clear;
 
   for (genvar kind = 0; kind < NUM_COEF_KINDS; kind++) begin : g_limits
     localparam int unsigned RANGE = (kind == KIND_OFFSET) ? OFFSET_RANGE
@@ -239,6 +241,8 @@ module sco_coef
         .included_i  (~excluded_i),
         .step_i      (step_cfg[kind]),
         .limit_i     (limit_cfg[kind]),
+        .commit_i    (remainder_commit[kind]),
+        .clear_i     (remainder_clear[kind]),
         .busy_o      (limit_busy[kind]),
         .done_o      (limit_done[kind]),
         .fit_o       (limit_fit[kind]),
@@ -328,8 +332,11 @@ module sco_coef
   assign retire_any        = |retire_now;
   assign exclusion_changed = exc_changed_q || excluded_i != excluded_q;
 
-  // gain and skew of the 4-way build hold while a channel is excluded
-  assign degraded_now      = DEGRADED_BUILD && excluded_i != '0;
+  // gain and skew of the 4-way build hold while a channel is excluded, or when the window left
+  // a slot out, because the mask can change after the window's estimates were made
+  logic [NUM_CHANNELS-1:0] window_included_q;
+
+  assign degraded_now = DEGRADED_BUILD && (excluded_i != '0 || window_included_q != '1);
 
   // a fine commit whose check has not failed yet is checked once more
   logic repeat_check;
@@ -344,7 +351,8 @@ module sco_coef
       kind_live[kind] = cfg_i.kind_en[kind] && !proposal_i.held[kind] && !degraded_hold[kind]
           && solver_valid_q && !commit_limits;
       kind_take[kind] = kind_live[kind] && limit_fit[kind] && limit_changed[kind];
-      kind_fine[kind] = !kind_take[kind] || limit_shift_q[kind] >= SHIFT_W'(cfg_i.check_shift);
+      kind_fine[kind] = !kind_take[kind] || kind == int'(KIND_OFFSET)
+          || limit_shift_q[kind] >= SHIFT_W'(cfg_i.check_shift);
       detect_run[kind] = limit_shift_q[kind] > SHIFT_W'(cfg_i.restart_shift);
       detect_idle[kind] = mu_shift[kind] <= SHIFT_W'(cfg_i.restart_shift);
     end
@@ -628,44 +636,59 @@ module sco_coef
   // a detector is zero while its kind runs at a step size shift of at most RESTART_SHIFT
   assign detect_clear = detect_idle | event_d.restart | {NUM_COEF_KINDS{running_i && !running_q}};
 
+  // remainders follow a committed proposal, and clear with a rollback or a software commit
+  logic software_commit;
+
+  assign software_commit = sw_issue && !decide && (commit_waiting || spare_waiting);
+
+  always_comb begin
+    for (int kind = 0; kind < NUM_COEF_KINDS; kind++) begin
+      remainder_commit[kind] = decide && event_d.row == 4'd9 && kind_live[kind] && limit_fit[kind];
+    end
+  end
+
+  assign remainder_clear = event_d.restart | {NUM_COEF_KINDS{
+      (running_i && !running_q) || (decide && event_d.rollback) || software_commit}};
+
   // sequential state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gen_q           <= generation_reset();
-      lastgood_q      <= generation_reset().coef;
-      lastgood_map_q  <= tblmap_reset();
-      check_q         <= '0;
-      rollbacks_q     <= '0;
-      bounds_q        <= '0;
-      held_q          <= '0;
-      acq_q           <= '0;
-      degraded_q      <= 1'b0;
-      degraded_held_q <= '0;
-      limit_shift_q   <= '{default: '0};
-      last_table_q    <= 1'b0;
-      retire_q        <= '0;
-      excluded_q      <= '0;
-      exc_changed_q   <= 1'b0;
-      running_q       <= 1'b0;
-      token_q         <= 1'b0;
-      flight_q        <= '0;
-      swap_lock_q     <= 1'b0;
-      hold_q          <= '0;
-      base_valid_q    <= 1'b0;
-      base_metric_q   <= '0;
-      accum_token_q   <= 1'b0;
-      worse_q         <= 1'b0;
-      threshold_q     <= '0;
-      taken_q         <= 1'b0;
-      cancel_q        <= 1'b0;
-      decided_q       <= 1'b0;
-      event_q         <= '0;
-      sw_commit_q     <= 1'b0;
-      swap_confirm_q  <= 1'b0;
-      swap_chan_q     <= '0;
-      sw_state_q      <= SW_IDLE;
-      solver_pass_q   <= 1'b0;
-      solver_valid_q  <= 1'b0;
+      gen_q             <= generation_reset();
+      lastgood_q        <= generation_reset().coef;
+      lastgood_map_q    <= tblmap_reset();
+      check_q           <= '0;
+      rollbacks_q       <= '0;
+      bounds_q          <= '0;
+      held_q            <= '0;
+      acq_q             <= '0;
+      degraded_q        <= 1'b0;
+      degraded_held_q   <= '0;
+      window_included_q <= '1;
+      limit_shift_q     <= '{default: '0};
+      last_table_q      <= 1'b0;
+      retire_q          <= '0;
+      excluded_q        <= '0;
+      exc_changed_q     <= 1'b0;
+      running_q         <= 1'b0;
+      token_q           <= 1'b0;
+      flight_q          <= '0;
+      swap_lock_q       <= 1'b0;
+      hold_q            <= '0;
+      base_valid_q      <= 1'b0;
+      base_metric_q     <= '0;
+      accum_token_q     <= 1'b0;
+      worse_q           <= 1'b0;
+      threshold_q       <= '0;
+      taken_q           <= 1'b0;
+      cancel_q          <= 1'b0;
+      decided_q         <= 1'b0;
+      event_q           <= '0;
+      sw_commit_q       <= 1'b0;
+      swap_confirm_q    <= 1'b0;
+      swap_chan_q       <= '0;
+      sw_state_q        <= SW_IDLE;
+      solver_pass_q     <= 1'b0;
+      solver_valid_q    <= 1'b0;
     end else begin
       gen_q           <= gen_d;
       lastgood_q      <= lastgood_d;
@@ -679,6 +702,11 @@ module sco_coef
       degraded_held_q <= degraded_held_d;
       last_table_q    <= last_table_d;
 
+      // included slots of the window, as the window program takes them
+      if (metric_start) begin
+        window_included_q <= included_i;
+      end
+
       // step size shifts of the solver's limits, for the detectors and the fine commit
       if (limits_start) begin
         limit_shift_q <= mu_shift;
@@ -688,7 +716,7 @@ module sco_coef
       base_valid_q   <= base_valid_d;
       event_q        <= event_d;
       taken_q        <= sw_issue && !decide;
-      sw_commit_q    <= sw_issue && !decide && (commit_waiting || spare_waiting);
+      sw_commit_q    <= software_commit;
       swap_confirm_q <= swap_confirm_d;
       swap_chan_q    <= swap_chan_d;
       cancel_q       <= cancel_now;

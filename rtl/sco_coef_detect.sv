@@ -11,7 +11,7 @@ module sco_coef_detect
     input  chan_t              full_chan_i,
     input  full_t              full_delta_i,
     input  logic        [ 2:0] shift_i,
-    input  logic        [15:0] limit_i,
+    input  logic        [14:0] limit_i,
     input  logic               clear_i,
     input  logic               update_i,
     output logic               exceed_o,
@@ -20,6 +20,7 @@ module sco_coef_detect
 
   localparam int unsigned SUM_W = DETECT_W + 2;
   localparam int unsigned THRESHOLD_W = DETECT_W + 1;
+  localparam int unsigned DETECT_BOUND = 1 << 22;
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [THRESHOLD_W-1:0] threshold_t;
@@ -42,19 +43,12 @@ module sco_coef_detect
   chan_t sum_chan_q;
   sum_t  sum_q;
 
-  // saturation to 24 bits
-  logic    sat_valid_q;
-  detect_t sat_q;
-  detect_t saturated;
+  // new value, which stays below 2^22 in magnitude because |d| <= 32767 and S <= 7
+  logic    new_valid_q;
+  detect_t new_q;
+  detect_t updated;
 
-  always_comb begin
-    saturated = detect_t'(sum_q);
-    if (sum_q > sum_t'(2 ** (DETECT_W - 1) - 1)) begin
-      saturated = detect_t'(2 ** (DETECT_W - 1) - 1);
-    end else if (sum_q < -sum_t'(2 ** (DETECT_W - 1))) begin
-      saturated = detect_t'(-(2 ** (DETECT_W - 1)));
-    end
-  end
+  assign updated = detect_t'(sum_q);
 
   // restart limit in the detector's scale, zero turns it off
   threshold_t threshold_q;
@@ -66,19 +60,19 @@ module sco_coef_detect
       value_q      <= '0;
       read_valid_q <= 1'b0;
       sum_valid_q  <= 1'b0;
-      sat_valid_q  <= 1'b0;
+      new_valid_q  <= 1'b0;
       enabled_q    <= 1'b0;
       exceed_q     <= 1'b0;
     end else begin
       read_valid_q <= full_valid_i && !start_i;
       sum_valid_q  <= read_valid_q && !start_i;
-      sat_valid_q  <= sum_valid_q && !start_i;
+      new_valid_q  <= sum_valid_q && !start_i;
       enabled_q    <= limit_i != '0;
 
       if (start_i) begin
         exceed_q <= 1'b0;
-      end else if (sat_valid_q && (threshold_t'(sat_q) > threshold_q
-          || threshold_t'(sat_q) < -threshold_q)) begin
+      end else if (new_valid_q && (threshold_t'(new_q) > threshold_q
+          || threshold_t'(new_q) < -threshold_q)) begin
         exceed_q <= 1'b1;
       end
 
@@ -98,9 +92,9 @@ module sco_coef_detect
     read_delta_q <= full_delta_i;
     sum_chan_q   <= read_chan_q;
     sum_q        <= sum_t'(read_value_q) + sum_t'(read_delta_q) - sum_t'(read_decay_q);
-    sat_q        <= saturated;
+    new_q        <= updated;
     if (sum_valid_q) begin
-      next_q[sum_chan_q] <= saturated;
+      next_q[sum_chan_q] <= updated;
     end
   end
 
@@ -108,7 +102,9 @@ module sco_coef_detect
   assign value_o  = value_q;
 
   `SCO_ASSERT(cleared_a, clear_i |=> value_q == '0)
-  `SCO_ASSERT(update_after_pass_a, update_i |-> !read_valid_q && !sum_valid_q && !sat_valid_q)
+  `SCO_ASSERT(detect_bound_a,
+              sum_valid_q |-> sum_q < sum_t'(DETECT_BOUND) && sum_q > -sum_t'(DETECT_BOUND))
+  `SCO_ASSERT(update_after_pass_a, update_i |-> !read_valid_q && !sum_valid_q && !new_valid_q)
   `SCO_ASSERT_KNOWN(exceed_known_a, exceed_o)
 
 endmodule

@@ -21,6 +21,13 @@ package sco_coef_pkg;
   typedef logic signed [DETECT_W-1:0] detect_t;
   typedef detect_t [NUM_CHANNELS-1:0] detect_vec_t;
 
+  // remainder carried between updates, in 2^-16 of the coefficient
+  localparam int unsigned REMAINDER_W = 22;
+  localparam int unsigned REMAINDER_FRAC = 16;
+  localparam int unsigned REMAINDER_MAX = (NUM_CHANNELS / 2 + 1) << REMAINDER_FRAC;
+  typedef logic signed [REMAINDER_W-1:0] remainder_t;
+  typedef remainder_t [NUM_CHANNELS-1:0] remainder_vec_t;
+
   // fraction bits of each residual
   localparam int unsigned OFFSET_FRAC = 20 - CODE_WIDTH;
   localparam int unsigned GAIN_RESID_FRAC = 20;
