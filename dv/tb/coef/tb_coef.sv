@@ -14,10 +14,10 @@ module tb_coef;
   localparam longint WATCHDOG_CYCLES = 64'd20_000_000;
   localparam int ACQ_SAT = 65535;
   localparam longint FULL_MAX = 32767;
-  localparam longint DETECT_MAX = (longint'(1) << 23) - 1;
+  localparam longint DETECT_BOUND = longint'(1) << 22;
 
-  // a shadow commit waits for its limits, 6M + 69 cycles after the request appears
-  localparam longint SHADOW_LIMITS_CYCLES = 6 * M + 69;
+  // a shadow commit waits for its limits, 11M + 206 cycles after the request appears
+  localparam longint SHADOW_LIMITS_CYCLES = 11 * M + 206;
 
   typedef longint vec_t[M];
 
@@ -172,25 +172,33 @@ module tb_coef;
     return (k == 0) ? v : (v + (longint'(1) <<< (k - 1))) >>> k;
   endfunction
 
+  // rounding shift of the remainder steps, a negative shift is a left shift
+  function automatic longint rnd_signed(longint v, int k);
+    return (k < 0) ? v <<< -k : rnd(v, k);
+  endfunction
+
   function automatic longint abs64(longint v);
     return v < 0 ? -v : v;
   endfunction
 
-  // the limits of one kind, values relative to the center
+  // the limits of one kind, values relative to the center, with the remainders carried in
   function automatic void ref_limits(input vec_t resid, input vec_t value, input bit [M-1:0] incl,
                                      input int shift, input longint step, input longint limit,
-                                     output bit fit, output bit changed, output vec_t result);
+                                     input vec_t remainder, output bit fit, output bit changed,
+                                     output vec_t result, output vec_t remainder_out);
     /* verilator no_inline_task */
     longint sum;
     longint mean;
     int count;
     int low;
     vec_t delta;
+    vec_t x;
     sum   = 0;
     count = 0;
     low   = -1;
     for (int c = 0; c < M; c++) begin
       result[c] = value[c];
+      remainder_out[c] = remainder[c];
       if (incl[c]) begin
         sum += resid[c];
         count++;
@@ -202,10 +210,19 @@ module tb_coef;
     mean    = (count == 0) ? 0 : floor_div(sum, count);
     for (int h = 0; h <= HALVINGS_MAX; h++) begin
       longint total;
+      longint x_sum;
+      longint x_mean;
       bit ok;
       total = 0;
+      x_sum = 0;
       for (int c = 0; c < M; c++) begin
-        delta[c] = incl[c] ? rnd(resid[c] - mean, shift + h) : 0;
+        x[c] = incl[c] ? rnd_signed(resid[c] - mean, shift + h - 16) + remainder[c] : 0;
+        x_sum += x[c];
+      end
+      x_mean = (count == 0) ? 0 : floor_div(x_sum, count);
+      for (int c = 0; c < M; c++) begin
+        if (incl[c]) x[c] -= x_mean;
+        delta[c] = incl[c] ? rnd(x[c], 16) : 0;
         total += delta[c];
       end
       if (low >= 0) delta[low] -= total;
@@ -218,6 +235,7 @@ module tb_coef;
         for (int c = 0; c < M; c++) begin
           result[c] = value[c] + delta[c];
           if (delta[c] != 0) changed = 1'b1;
+          if (incl[c]) remainder_out[c] = x[c] - delta[c] * 65536;
         end
         return;
       end
@@ -247,9 +265,6 @@ module tb_coef;
     end
   endfunction
 
-  function automatic longint sat24(longint v);
-    return (v > DETECT_MAX) ? DETECT_MAX : (v < -DETECT_MAX - 1) ? -DETECT_MAX - 1 : v;
-  endfunction
 
   // residual-spread metric
   function automatic longint ref_metric(input longint energy[M], input bit [M-1:0] incl);
@@ -385,6 +400,8 @@ module tb_coef;
   longint              r_detect        [3][M];
   bit                  r_degraded;
   bit          [  2:0] r_degraded_held;
+  logic        [M-1:0] r_window_incl;
+  vec_t                r_remainder     [3];
   bit                  r_last_table;
   logic        [M-1:0] r_retire;
   bit                  r_exc_changed;
@@ -417,6 +434,7 @@ module tb_coef;
   bit          [  2:0] p_changed;
   vec_t                p_result        [3];
   vec_t                p_full          [3];
+  vec_t                p_remainder     [3];
   int                  p_shift         [3];
 
   // stimulus of one period
@@ -486,6 +504,8 @@ module tb_coef;
     r_detect       = '{default: 0};
     r_degraded     = 1'b0;
     r_degraded_held = '0;
+    r_window_incl  = '1;
+    r_remainder    = '{default: '{default: 0}};
     r_last_table   = 1'b0;
     r_retire       = '0;
     r_exc_changed  = 1'b0;
@@ -531,6 +551,17 @@ module tb_coef;
     check(sw_cancel_o === e_cancel, "software requests cancelled");
     check(shadow_o === r_shadow, "shadow bank");
     check(degraded_o === r_degraded, $sformatf("degraded %b, expected %b", degraded_o, r_degraded));
+    check_remainders(0, dut.g_limits[0].u_limits.remainder_q);
+    check_remainders(1, dut.g_limits[1].u_limits.remainder_q);
+    check_remainders(2, dut.g_limits[2].u_limits.remainder_q);
+  endfunction
+
+  function automatic void check_remainders(int kind, sco_coef_pkg::remainder_vec_t remainders);
+    for (int c = 0; c < M; c++) begin
+      check(longint'(remainders[c]) == r_remainder[kind][c], $sformatf(
+            "remainder of kind %0d channel %0d is %0d, expected %0d", kind, c, remainders[c],
+            r_remainder[kind][c]));
+    end
   endfunction
 
   // snapshot port: random grants, response two cycles later
@@ -591,8 +622,8 @@ module tb_coef;
         for (int c = 0; c < M; c++) value[c] = get_value(r_gen.coef, kind, c);
         p_shift[kind] = step_shift(r_acq[kind], int'(cfg_i.mu_shift_max[kind]));
         ref_limits(resid[kind], value, ~excluded_i, frac_bits(kind) + p_shift[kind], kind_step(
-                   cfg_i, kind), kind_limit(cfg_i, kind), p_fit[kind], p_changed[kind],
-                   p_result[kind]);
+                   cfg_i, kind), kind_limit(cfg_i, kind), r_remainder[kind], p_fit[kind],
+                   p_changed[kind], p_result[kind], p_remainder[kind]);
         ref_full(resid[kind], ~excluded_i, frac_bits(kind), p_full[kind]);
       end
     end
@@ -600,6 +631,10 @@ module tb_coef;
     if (commit_w && !taken_now && period_i.phase == PHASE_SOLVE
         && period_i.count >= COUNT_FRAME_W'(LIMITS_CYCLE)) begin
       p_limits_ran = 1'b0;
+    end
+
+    if (period_i.phase == PHASE_SOLVE && period_i.count == COUNT_FRAME_W'(METRIC_CYCLE)) begin
+      r_window_incl = included_i;
     end
 
     if (decide) begin
@@ -625,8 +660,9 @@ module tb_coef;
       e_event.decision = 1'b1;
       restart = '0;
 
-      // degraded hold of the 4-way build, from the exclusion mask of this cycle
-      r_degraded = M == 4 && excluded_i != '0;
+      // degraded hold of the 4-way build, from the exclusion mask of this cycle and the window's
+      // own included slots
+      r_degraded = M == 4 && (excluded_i != '0 || r_window_incl != '1);
       degraded_held = '0;
       for (int kind = 1; kind < 3; kind++) degraded_held[kind] = r_degraded && cfg_i.kind_en[kind];
       e_event.kind_degraded = degraded_held & ~r_degraded_held;
@@ -728,7 +764,8 @@ module tb_coef;
               for (int c = 0; c < M; c++) begin
                 longint a;
                 a = r_detect[kind][c];
-                a = sat24(a + p_full[kind][c] - (a >>> cfg_i.restart_shift));
+                a = a + p_full[kind][c] - (a >>> cfg_i.restart_shift);
+                check(abs64(a) < DETECT_BOUND, $sformatf("detector value %0d out of range", a));
                 r_detect[kind][c] = a;
                 if (threshold != 0 && abs64(a) > threshold) restart[kind] = 1'b1;
               end
@@ -784,8 +821,11 @@ module tb_coef;
             r_solver = 1'b1;
             r_changed = take;
             r_fine = 1'b1;
-            for (int kind = 0; kind < 3; kind++) begin
+            for (int kind = 1; kind < 3; kind++) begin
               if (take[kind] && p_shift[kind] < int'(cfg_i.check_shift)) r_fine = 1'b0;
+            end
+            for (int kind = 0; kind < 3; kind++) begin
+              if (live[kind] && p_fit[kind]) r_remainder[kind] = p_remainder[kind];
             end
             r_failed = 1'b0;
             r_baseline = p_metric;
@@ -802,7 +842,9 @@ module tb_coef;
         if (restart[kind]) begin
           r_acq[kind] = 0;
           for (int c = 0; c < M; c++) r_detect[kind][c] = 0;
+          r_remainder[kind] = '{default: 0};
         end
+        if (rollback) r_remainder[kind] = '{default: 0};
       end
       e_event.token = e_token;
       r_base_valid = window_valid && !r_accum_token && !e_token;
@@ -839,19 +881,23 @@ module tb_coef;
             vec_t target;
             vec_t delta;
             vec_t result;
+            vec_t zero;
+            vec_t unused;
             bit   fit;
             bit   changed;
+            zero = '{default: 0};
             for (int c = 0; c < M; c++) begin
               value[c]  = get_value(r_gen.coef, kind, c);
               target[c] = get_value(r_shadow, kind, c);
               delta[c]  = target[c] - value[c];
             end
             ref_limits(delta, value, r_commit_incl, 0, kind_step(cfg_i, kind), kind_limit(cfg_i,
-                       kind), fit, changed, result);
+                       kind), zero, fit, changed, result, unused);
             if (fit) for (int c = 0; c < M; c++) set_value(r_gen.coef, kind, c, result[c]);
           end
         end
         if (spare_w) r_gen.tblmap = ref_swap(r_gen.tblmap, int'(sw_req_i.spare_chan));
+        if (commit_w || spare_w) r_remainder = '{default: '{default: 0}};
         if (commit_w) r_last_table = 1'b0;
         if (spare_w) r_last_table = 1'b1;
         if (commit_w || spare_w) begin
@@ -887,6 +933,7 @@ module tb_coef;
     if (running_i && !r_running_prev) begin
       r_acq = '{0, 0, 0};
       r_detect = '{default: 0};
+      r_remainder = '{default: '{default: 0}};
     end
     r_running_prev = running_i;
   endfunction
