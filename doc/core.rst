@@ -183,7 +183,10 @@ These rules settle what :doc:`calibration` leaves to the implementation:
   to ``FAULT_BOUNDS``, ``fault_bound`` is raised with the lowest such kind.
   Counts saturate at 15.
 * The degraded hold of the 4-way build follows the exclusion mask as it is
-  in cycle *d* − 1. A kind under the degraded hold counts as held for the
+  in cycle *d* − 1 and the window's included slots, which the coefficient
+  unit latches in cycle 128 of every solve slot, the cycle in which the
+  window program takes them. They read as all included from reset until the
+  first latch. A kind under the degraded hold counts as held for the
   limits, the detectors and the proposal, but the held state of the gating and
   its ``kind_hold`` event are kept apart from it.
 * The detector values of `Re-acquisition` in :doc:`calibration` take the
@@ -191,20 +194,29 @@ These rules settle what :doc:`calibration` leaves to the implementation:
   restart is registered with the outcome of the decision point.
 * The check state holds whether the pending commit is fine and whether its
   check has failed once. Both clear at every commit.
-* A kind is under the degraded hold when the mask has a bit set and the kind
-  is enabled in ``KIND_EN``, as for the gating, and ``LOG_KIND_DEGRADED`` is
-  raised when a kind goes from not under it to under it. ``STATUS.DEGRADED``
-  shows whether the mask in cycle *d* − 1 of the latest decision point had a
-  bit set, from cycle *d* on and whatever ``KIND_EN`` holds. It stays 0 in the
-  other builds.
+* A kind is under the degraded hold when the mask has a bit set or the
+  window left a slot out, and the kind is enabled in ``KIND_EN``, as for the
+  gating. ``LOG_KIND_DEGRADED`` is raised when a kind goes from not under it
+  to under it. ``STATUS.DEGRADED`` shows the same condition at the latest
+  decision point, from cycle *d* on and whatever ``KIND_EN`` holds. It stays
+  0 in the other builds.
 * A kind's detector values clear at every decision point at which its step
   size shift, from the counts in cycle 3584, is not greater than
   ``RESTART_SHIFT``, whether or not the detectors update there. They also
   clear, with the acquisition counts, in every cycle in which adaptation
   starts to run.
 * A solver commit is fine when the step size shift that its limits used for
-  every kind it changes (from the counts in cycle 3584) is at least
-  ``CHECK_SHIFT``. A repeated check takes row 4 with no action and no token.
+  every gain and skew kind it changes (from the counts in cycle 3584) is at
+  least ``CHECK_SHIFT``, so a commit that changes the offsets alone is fine.
+  A repeated check takes row 4 with no action and no token.
+* The remainders of a kind take the values of its first fitting halving at
+  every decision point that commits the proposal (row 9) while the kind
+  counts for the limits and fits, whether or not its own update changed a
+  channel. Rows 8 and 10 leave them as they are. They clear at the edge that
+  ends the cycle of a rollback, of a software token that carries a shadow or
+  spare commit, of a restart of the kind, and of every cycle in which
+  adaptation starts to run. A clear takes precedence over a commit in the
+  same cycle. The limits of a shadow commit take every remainder as zero.
 * The consecutive rollback count saturates at 15, and ``fault_rollbacks`` is
   raised when it becomes equal to ``FAULT_ROLLBACKS``.
 * An acquisition count increments when a solver commit whose update changed
@@ -239,11 +251,12 @@ A shadow commit takes the limits of :doc:`calibration` with F = 0 and
 u = 0 for every kind on the residual shadow − active, one channel at a time,
 before it can travel. Its limits start in the first cycle *r* in which the
 request is seen and again in the cycle after every decision point while it
-waits, and the request counts as waiting from cycle *r* + 6M + 69, where *r*
+waits, and the request counts as waiting from cycle *r* + 11M + 206, where *r*
 is the latest start. No software token issues while those limits run, so a
 change that waits with the commit travels with it. A shadow commit therefore
-issues its token at most 6M + 69 cycles later than the other requests. It
-counts no bound hit. The limits of the solver's proposal take the
+issues its token at most 11M + 206 cycles later than the other requests. It
+counts no bound hit. The limits of the solver's proposal end in cycle
+3584 + 11M + 205, which is 3965 at M = 16, and take the
 included channels as they are in cycle 3584, and the bound of an offset is
 also at most 2^(N+4) − 1, the largest value that a bank entry holds.
 
