@@ -636,14 +636,16 @@ module sco_coef
   // a detector is zero while its kind runs at a step size shift of at most RESTART_SHIFT
   assign detect_clear = detect_idle | event_d.restart | {NUM_COEF_KINDS{running_i && !running_q}};
 
-  // remainders follow a committed proposal, and clear with a rollback or a software commit
+  // remainders follow the fitting limits at rows 9 and 10, and clear with a rollback, a software
+  // commit, a restart and an adaptation start
   logic software_commit;
 
   assign software_commit = sw_issue && !decide && (commit_waiting || spare_waiting);
 
   always_comb begin
     for (int kind = 0; kind < NUM_COEF_KINDS; kind++) begin
-      remainder_commit[kind] = decide && event_d.row == 4'd9 && kind_live[kind] && limit_fit[kind];
+      remainder_commit[kind] = decide && event_d.row inside {4'd9, 4'd10} && kind_live[kind]
+          && limit_fit[kind] && !event_d.restart[kind];
     end
   end
 
@@ -859,6 +861,7 @@ module sco_coef
       decide && check_q.failed && event_d.rollback && event_d.rollback_code == LOG_ROLLBACK_METRIC)
   `SCO_COVER(degraded_enter_c, event_q.kind_degraded != '0)
   `SCO_COVER(degraded_exit_c, decide && !degraded_now && degraded_q)
+  `SCO_COVER(degraded_window_c, decide && degraded_now && excluded_i == '0)
   `SCO_COVER(cancel_retire_c, event_q.decision && event_q.row == 4'd2 && event_q.retire != '0)
   `SCO_COVER(confirm_commit_c,
              event_q.decision && event_q.confirm && event_q.action == ACTION_COMMIT)

@@ -111,9 +111,13 @@ module sco_coef_limits
   remainder_vec_t work_remainder_q;
   remainder_vec_t result_remainder_q;
   remainder_t     feed_remainder;
-  logic           stale_q;
+  logic           clear_wait_q;
 
   assign feed_remainder = software_q ? '0 : remainder_q[feed_chan];
+
+  logic clear_now;
+
+  assign clear_now = (clear_i || clear_wait_q) && (!busy_o || start_i);
 
   always_comb begin
     if (software_q) begin
@@ -342,7 +346,7 @@ module sco_coef_limits
       s8_valid_q    <= 1'b0;
       x_big_q       <= 1'b0;
       remainder_q   <= '0;
-      stale_q       <= 1'b0;
+      clear_wait_q  <= 1'b0;
       found_q       <= 1'b0;
       changed_out_q <= 1'b0;
       low_valid_q   <= 1'b0;
@@ -451,19 +455,17 @@ module sco_coef_limits
         end
       end
 
-      // remainders of the first fitting halving, once its update commits
-      if (clear_i) begin
-        remainder_q <= '0;
-      end else if (commit_i && found_q && !stale_q && !software_q) begin
-        for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-          if (included_q[chan]) begin
-            remainder_q[chan] <= result_remainder_q[chan];
-          end
+      // remainders of the first fitting halving. A clear that meets the passes waits for their
+      // end, because they read the remainders of cycle 3584, and a commit in the same cycle as a
+      // clear writes its included channels over it.
+      for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+        if (commit_i && found_q && !software_q && included_q[chan]) begin
+          remainder_q[chan] <= result_remainder_q[chan];
+        end else if (clear_now) begin
+          remainder_q[chan] <= '0;
         end
       end
-      if (clear_i && state_q != S_IDLE) begin
-        stale_q <= 1'b1;
-      end
+      clear_wait_q <= (clear_i || clear_wait_q) && !clear_now;
 
       // a restart drops whatever the pipeline still holds of the previous pass
       if (start_i) begin
@@ -476,7 +478,6 @@ module sco_coef_limits
         s7_valid_q <= 1'b0;
         s8_valid_q <= 1'b0;
         state_q <= S_SUM;
-        stale_q <= 1'b0;
         mean_done_q <= 1'b0;
         software_q <= software_i;
         shift_q <= shift_i;
@@ -632,8 +633,7 @@ module sco_coef_limits
       low_value_q <= value_i[low_q];
     end
     if (state_q == S_TAIL1) begin
-      low_remainder_q <= (remainder_t'(low_carry_q) <<< REMAINDER_FRAC)
-          + work_remainder_q[low_q];
+      low_remainder_q <= (remainder_t'(low_carry_q) <<< REMAINDER_FRAC) + work_remainder_q[low_q];
       low_new_q <= new_t'(low_value_q) + new_t'(low_delta_q);
       low_big_q <= low_delta_q > others_t'(2 ** (VALUE_W - 1) - 1)
           || low_delta_q < -others_t'(2 ** (VALUE_W - 1));
@@ -690,7 +690,8 @@ module sco_coef_limits
   `SCO_ASSERT_KNOWN(done_known_a, done_o)
   `SCO_COVER(bound_hit_c, state_q == S_DONE && !found_q)
   `SCO_COVER(x_big_c, state_q == S_TAIL2 && x_big_q)
-  `SCO_COVER(remainder_commit_c, commit_i && found_q && !stale_q && !software_q)
+  `SCO_COVER(remainder_commit_c, commit_i && found_q && !software_q)
+  `SCO_COVER(clear_waits_c, clear_i && busy_o)
   `SCO_COVER(late_halving_c,
              state_q == S_TAIL2 && pass_fit && !found_q && halving_q == HALVING_W'(HALVINGS_MAX))
 

@@ -551,9 +551,10 @@ module tb_coef;
     check(sw_cancel_o === e_cancel, "software requests cancelled");
     check(shadow_o === r_shadow, "shadow bank");
     check(degraded_o === r_degraded, $sformatf("degraded %b, expected %b", degraded_o, r_degraded));
-    check_remainders(0, dut.g_limits[0].u_limits.remainder_q);
-    check_remainders(1, dut.g_limits[1].u_limits.remainder_q);
-    check_remainders(2, dut.g_limits[2].u_limits.remainder_q);
+    // a clear that meets the passes takes effect at their end
+    if (!dut.g_limits[0].u_limits.busy_o) check_remainders(0, dut.g_limits[0].u_limits.remainder_q);
+    if (!dut.g_limits[1].u_limits.busy_o) check_remainders(1, dut.g_limits[1].u_limits.remainder_q);
+    if (!dut.g_limits[2].u_limits.busy_o) check_remainders(2, dut.g_limits[2].u_limits.remainder_q);
   endfunction
 
   function automatic void check_remainders(int kind, sco_coef_pkg::remainder_vec_t remainders);
@@ -614,6 +615,9 @@ module tb_coef;
     else if (r_token_now) r_accum_token = 1'b1;
     if (r_token_now) r_base_valid = 1'b0;
 
+    // an adaptation start clears the remainders before the limits and the decision point take them
+    if (running_i && !r_running_prev) r_remainder = '{default: '{default: 0}};
+
     // limits with the counts of this cycle, taken by a waiting shadow commit first
     if (period_i.phase == PHASE_SOLVE && period_i.count == COUNT_FRAME_W'(LIMITS_CYCLE)) begin
       p_limits_ran = running_i && proposal_i.done && !(commit_w && !taken_now);
@@ -636,6 +640,7 @@ module tb_coef;
     if (period_i.phase == PHASE_SOLVE && period_i.count == COUNT_FRAME_W'(METRIC_CYCLE)) begin
       r_window_incl = included_i;
     end
+
 
     if (decide) begin
       logic [M-1:0] retire_now;
@@ -824,14 +829,16 @@ module tb_coef;
             for (int kind = 1; kind < 3; kind++) begin
               if (take[kind] && p_shift[kind] < int'(cfg_i.check_shift)) r_fine = 1'b0;
             end
-            for (int kind = 0; kind < 3; kind++) begin
-              if (live[kind] && p_fit[kind]) r_remainder[kind] = p_remainder[kind];
-            end
             r_failed = 1'b0;
             r_baseline = p_metric;
             r_age = 0;
           end else begin
             e_event.row = 10;
+          end
+          if (e_event.row != 8) begin
+            for (int kind = 0; kind < 3; kind++) begin
+              if (live[kind] && p_fit[kind]) r_remainder[kind] = p_remainder[kind];
+            end
           end
         end
       end
@@ -933,7 +940,6 @@ module tb_coef;
     if (running_i && !r_running_prev) begin
       r_acq = '{0, 0, 0};
       r_detect = '{default: 0};
-      r_remainder = '{default: '{default: 0}};
     end
     r_running_prev = running_i;
   endfunction

@@ -1198,6 +1198,7 @@
     end
     check(cfg_o.mu_shift_max[0] == 4'd4 && cfg_o.mu_shift_max[1] == 4'd8
           && cfg_o.mu_shift_max[2] == 4'd8, "MU_SHIFT_MAX fields by kind after reset");
+    read_expect(16'h0004, 32'h0000_0101, "register map version 1.1");
 
     // any value of the field width, the bits above it read zero
     scene = "writes of every value width";
