@@ -209,14 +209,18 @@ These rules settle what :doc:`calibration` leaves to the implementation:
   every gain and skew kind it changes (from the counts in cycle 3584) is at
   least ``CHECK_SHIFT``, so a commit that changes the offsets alone is fine.
   A repeated check takes row 4 with no action and no token.
-* The remainders of a kind take the values of its first fitting halving at
-  every decision point that commits the proposal (row 9) while the kind
-  counts for the limits and fits, whether or not its own update changed a
-  channel. Rows 8 and 10 leave them as they are. They clear at the edge that
-  ends the cycle of a rollback, of a software token that carries a shadow or
-  spare commit, of a restart of the kind, and of every cycle in which
-  adaptation starts to run. A clear takes precedence over a commit in the
-  same cycle. The limits of a shadow commit take every remainder as zero.
+* The remainders of a kind whose limits fit are written at every decision
+  point that takes row 9 or row 10, also when the kind's update is zero, so
+  that a residual of less than one unit a window builds up without a commit.
+  Row 8, the rows that do not evaluate the limits, a held kind and a kind
+  that finds no fitting *h* keep them, and an excluded channel keeps its own.
+  The limits take the remainders as they stand in cycle 3584. A clear in
+  cycles 3585 to *d* − 1 takes effect when it happens, and the decision
+  point then writes the remainders of its limits over the cleared ones. A
+  rollback clears every remainder at its decision point, a restart clears
+  those of its kind after the decision point's own action, and the token of
+  a shadow or spare commit clears every remainder. The limits of a shadow
+  commit take every remainder as zero.
 * The consecutive rollback count saturates at 15, and ``fault_rollbacks`` is
   raised when it becomes equal to ``FAULT_ROLLBACKS``.
 * An acquisition count increments when a solver commit whose update changed
