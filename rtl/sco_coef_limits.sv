@@ -663,6 +663,7 @@ module sco_coef_limits
   assign full_delta_o = s3_full_q;
 
   // remainder bounds, on the included channels of the fitting halving
+`ifndef SYNTHESIS
   function automatic logic remainders_bounded(
       input remainder_vec_t remainders, input logic [NUM_CHANNELS-1:0] included, input num_t count);
     longint sum;
@@ -680,6 +681,7 @@ module sco_coef_limits
     end
     return bounded && sum >= 0 && sum < longint'(count) + longint'(count == '0);
   endfunction
+`endif
 
   `SCO_ASSERT(remainder_sum_a, state_q == S_DONE && found_q && !software_q |-> remainders_bounded(
                                result_remainder_q, included_q, num_incl_q))
