@@ -6,9 +6,13 @@ to ``software_token``, and takes the token's generation from the outcome.
 
 Readings taken where the rules leave a choice:
 
-* The limits of row 9 use the acquisition counts from before a confirmation
-  taken by row 5 at the same decision point, because the limits run in cycles
-  3584 to 4094 and the confirmation is registered at the end of cycle d - 1.
+* The limits take the acquisition counts and the remainders as they stand in
+  cycle 3584, when the limits start, so a confirmation by row 5 at the same
+  decision point or an adaptation start in cycles 3585 to d - 1 does not
+  change them.
+* The remainders of a kind whose limits fit are written at rows 9 and 10,
+  also when its update is zero, and kept at row 8 and wherever the limits do
+  not run. A shadow commit limits with every remainder taken as zero.
 * A kind is evaluated by the limits only when the window program is done and
   not dropped. Without a proposal no bound hit is counted.
 * A solver commit also writes the committed coefficients into the shadow
@@ -21,7 +25,8 @@ Readings taken where the rules leave a choice:
 * A kind's detectors clear at every decision point at which its step size shift is not above
   ``RESTART_SHIFT``, whether or not they update there.
 * The degraded hold of a kind follows ``KIND_EN`` as the gating's held state does, while
-  ``degraded`` (``STATUS.DEGRADED``) follows the exclusion mask alone.
+  ``degraded`` (``STATUS.DEGRADED``) follows the window's included slots and the exclusion
+  mask alone.
 """
 from dataclasses import dataclass, field
 
@@ -52,13 +57,20 @@ CHECK_TIMEOUT = 4
 HALVINGS_MAX = 4
 COUNT_MAX = 15
 ACQUISITION_MAX = 65535
-DETECTOR_MAX = (1 << 23) - 1
+DETECTOR_BITS = 22
 DETECTOR_UPDATE_MAX = 32767
+REMAINDER_BITS = 22
+REMAINDER_UNIT = 16
 DEGRADED_KINDS = (1, 2)
+METRIC_KINDS = (1, 2)
+
+# these reset values are still open to the long runs that size them, and the register map
+# takes them from here
+LOOP_RESET = {"mu_shift_max": 0x884, "check_shift": 5, "restart_shift": 4,
+              "restart_offset": 0, "restart_gain": 512, "restart_skew": 512}
 
 CFG_RESET = {
-    "kind_en": 0xF, "window_log2": 16, "mu_shift_max": 0x884,
-    "check_shift": 5, "restart_shift": 4, "restart_offset": 32, "restart_gain": 512, "restart_skew": 512,
+    "kind_en": 0xF, "window_log2": 16, **LOOP_RESET,
     "offset_limit": 512, "offset_step": 256, "gain_limit": 8192, "gain_step": 4096,
     "skew_limit": 8192, "skew_step": 4096,
     "plaus_offset": 256, "plaus_gain": 8192, "plaus_skew": 6554,
@@ -80,6 +92,8 @@ def cfg_reset(code_width):
 def rnd(value, shift):
     if shift == 0:
         return value
+    if shift < 0:
+        return value << -shift
     return (value + (1 << (shift - 1))) >> shift
 
 
@@ -92,9 +106,23 @@ def restart_limit(cfg, kind):
 
 
 def detector_step(value, update, shift):
-    """One detector update, sat24(a + d - (a >>> S))."""
+    """One detector update, a + d - (a >>> S), which never leaves 22 bits of magnitude."""
     value = value + update - (value >> shift)
-    return max(-DETECTOR_MAX - 1, min(DETECTOR_MAX, value))
+    assert abs(value) < 1 << DETECTOR_BITS, f"detector value {value} out of range"
+    return value
+
+
+def remainder_bound(channels):
+    return (channels // 2 + 1) << REMAINDER_UNIT
+
+
+def check_remainders(remainders, members, channels):
+    """Bound of the specification on the remainders of one kind after a fitting update."""
+    total = sum(remainders[c] for c in members)
+    assert 0 <= total <= max(0, len(members) - 1), f"remainders sum to {total} over {len(members)} channels"
+    bound = remainder_bound(channels)
+    assert all(abs(value) <= bound for value in remainders), f"remainder beyond {bound}: {remainders}"
+    assert all(-(1 << (REMAINDER_BITS - 1)) <= value < 1 << (REMAINDER_BITS - 1) for value in remainders)
 
 
 def residual_spread(build, full, included_slots):
@@ -162,6 +190,7 @@ class LimitResult:
     fits: bool
     shift: int
     centered: list
+    remainders: list = None
 
     @property
     def changes(self):
@@ -238,14 +267,19 @@ class CoefUnit:
         self.detectors = [[0] * channels for _ in range(NUM_KINDS)]
         self.degraded = False
         self.degraded_held = [False] * NUM_KINDS
+        self.remainders = [[0] * channels for _ in range(NUM_KINDS)]
+
+    def clear_remainders(self, kinds=range(NUM_KINDS)):
+        for kind in kinds:
+            self.remainders[kind] = [0] * self.build.channels
 
     # reference values
 
     def fraction_bits(self, kind):
         return (20 - self.build.code_width, 20, 4)[kind]
 
-    def step_shift(self, kind, cfg):
-        count = self.acquisition[kind]
+    def step_shift(self, kind, cfg, counts=None):
+        count = (self.acquisition if counts is None else counts)[kind]
         return min((count + 1).bit_length() - 1, mu_shift_max(cfg, kind))
 
     def generation(self):
@@ -270,16 +304,18 @@ class CoefUnit:
     def step_limit(self, kind, cfg):
         return (cfg["offset_step"], cfg["gain_step"], cfg["skew_step"])[kind]
 
-    def limit(self, kind, resid, included, fraction, shift, cfg):
+    def limit(self, kind, resid, included, fraction, shift, cfg, remainders=None):
         """Limited update of one kind.
 
         ``resid`` is indexed by channel, ``included`` is a bool per channel (not
-        excluded), ``fraction`` is F and ``shift`` is u. Returns a LimitResult
-        whose ``delta`` is the update of the first fitting halving (zeros when
-        none fits).
+        excluded), ``fraction`` is F, ``shift`` is u and ``remainders`` the kind's
+        remainders in units of 2^-16 (zeros when not given). Returns a LimitResult
+        whose ``delta`` is the update of the first fitting halving (zeros when none
+        fits) and whose ``remainders`` are those the update leaves when it commits.
         """
         channels = self.build.channels
         members = [c for c in range(channels) if included[c]]
+        remainders = list(remainders) if remainders is not None else [0] * channels
         centered = [0] * channels
         if members:
             mean = sum(resid[c] for c in members) // len(members)
@@ -290,20 +326,31 @@ class CoefUnit:
         step = self.step_limit(kind, cfg)
         for halving in range(HALVINGS_MAX + 1):
             k = fraction + shift + halving
-            delta = [rnd(centered[c], k) if included[c] else 0 for c in range(channels)]
+            scaled = [rnd(centered[c], k - REMAINDER_UNIT) + remainders[c] if included[c] else 0
+                      for c in range(channels)]
+            if members:
+                mean = sum(scaled[c] for c in members) // len(members)
+                for c in members:
+                    scaled[c] -= mean
+            delta = [rnd(scaled[c], REMAINDER_UNIT) if included[c] else 0 for c in range(channels)]
             if members:
                 delta[members[0]] -= sum(delta)
             fits = all(abs(delta[c]) <= step and self.bound_ok(kind, current[c] + delta[c], cfg)
                        for c in members)
             if fits:
-                return LimitResult(delta, halving, True, shift, centered)
-        return LimitResult([0] * channels, HALVINGS_MAX, False, shift, centered)
+                kept = list(remainders)
+                for c in members:
+                    kept[c] = scaled[c] - (delta[c] << REMAINDER_UNIT)
+                check_remainders(kept, members, channels)
+                return LimitResult(delta, halving, True, shift, centered, kept)
+        return LimitResult([0] * channels, HALVINGS_MAX, False, shift, centered, remainders)
 
     # decision point
 
     def decide(self, cfg, running, frozen, window_valid, proposal, metric, retire=(),
                exclusion_changed=False, excluded=None, table_chan=None,
-               token_since_window_end=False, limits_taken=False, degraded_mask=None):
+               token_since_window_end=False, limits_taken=False, degraded_mask=None,
+               window_included=None, counts=None, remainders=None):
         """Decision of one decision point, from the inputs of cycle d - 1.
 
         cfg: configuration in effect. running, frozen: adaptation runs, freeze.
@@ -317,7 +364,10 @@ class CoefUnit:
         last accumulation frame and before cycle d. limits_taken: a shadow commit request
         waited in solve slot cycles 3584 to d - 1 and took the limiters, so rows 8 and 9 see no
         proposal and no kind counts a bound hit. degraded_mask: bool per channel, the exclusion
-        mask in cycle d - 1, ``excluded`` when not given.
+        mask in cycle d - 1, ``excluded`` when not given. window_included: bool per slot, the
+        window's included slots latched at settle 0, every slot when not given. counts,
+        remainders: the acquisition counts and remainders in cycle 3584, the present ones when
+        not given.
 
         Returns an Outcome: ``event`` (coef_event_t fields), ``generation`` of
         the token when one issues, ``limits`` per evaluated kind, and the
@@ -329,12 +379,14 @@ class CoefUnit:
         retire = sorted(set(int(c) for c in retire))
         event = Event(decision=True)
         outcome = Outcome(event=event)
-        shifts = [self.step_shift(kind, cfg) for kind in range(NUM_KINDS)]
+        shifts = [self.step_shift(kind, cfg, counts) for kind in range(NUM_KINDS)]
+        remainders = self.remainders if remainders is None else remainders
         self.window = (window_valid, metric, token_since_window_end)
         for kind in range(NUM_KINDS):
             if shifts[kind] <= cfg["restart_shift"]:
                 self.detectors[kind] = [0] * channels
-        self.degraded_hold(cfg, excluded if degraded_mask is None else degraded_mask, event)
+        slot_left_out = window_included is not None and not all(window_included)
+        self.degraded_hold(cfg, slot_left_out, excluded if degraded_mask is None else degraded_mask, event)
 
         if self.check is not None and exclusion_changed:
             self.check.cancel = True
@@ -401,7 +453,7 @@ class CoefUnit:
                 if not (cfg["kind_en"] >> kind) & 1 or self.held[kind] or self.degraded_held[kind]:
                     continue
                 result = self.limit(kind, proposal.resid[kind], included,
-                                    self.fraction_bits(kind), shifts[kind], cfg)
+                                    self.fraction_bits(kind), shifts[kind], cfg, remainders[kind])
                 outcome.limits[kind] = result
                 if result.fits:
                     self.bound_hits[kind] = 0
@@ -424,23 +476,30 @@ class CoefUnit:
             outcome.table_committed = table_chan
             event.row = 8
             event.action = ACTION_TABLE
-        elif has_proposal:
-            fine = all(shifts[kind] >= cfg["check_shift"] for kind, delta in updates.items() if any(delta))
-            self.commit_coefficients(updates, baseline=metric, solver=True, fine=fine)
-            event.row = 9
-            event.action = ACTION_COMMIT
         else:
-            event.row = 10
+            if has_proposal:
+                fine = all(shifts[kind] >= cfg["check_shift"] for kind in METRIC_KINDS if kind in updates)
+                self.commit_coefficients(updates, baseline=metric, solver=True, fine=fine)
+                event.row = 9
+                event.action = ACTION_COMMIT
+            else:
+                event.row = 10
+            # an excluded channel keeps the remainder it has now
+            for kind, result in outcome.limits.items():
+                if result.fits:
+                    self.remainders[kind] = [value if included[c] else self.remainders[kind][c]
+                                             for c, value in enumerate(result.remainders)]
 
         # a restart follows the decision point's own action
         for kind in restarts:
             self.acquisition[kind] = 0
             self.detectors[kind] = [0] * channels
+            self.clear_remainders([kind])
             event.restart[kind] = True
         return self.finish(outcome, token=event.row != 10)
 
-    def degraded_hold(self, cfg, mask, event):
-        self.degraded = self.build.channels == 4 and any(mask)
+    def degraded_hold(self, cfg, slot_left_out, mask, event):
+        self.degraded = self.build.channels == 4 and (slot_left_out or any(mask))
         for kind in DEGRADED_KINDS:
             now = self.degraded and bool((cfg["kind_en"] >> kind) & 1)
             event.kind_degraded[kind] = now and not self.degraded_held[kind]
@@ -487,6 +546,7 @@ class CoefUnit:
         event.rollback_code = code
         event.rollback_chan = check.chan if check.table else 0
         self.check = None
+        self.clear_remainders()
 
     def confirm(self, event, outcome):
         check = self.check
@@ -525,9 +585,10 @@ class CoefUnit:
     # software side
 
     def adaptation_started(self):
-        """Adaptation starts to run in this cycle: the acquisition counts clear."""
+        """Adaptation starts to run in this cycle: the acquisition counts and remainders clear."""
         self.acquisition = [0] * NUM_KINDS
         self.detectors = [[0] * self.build.channels for _ in range(NUM_KINDS)]
+        self.clear_remainders()
 
     def shadow_write(self, kind, chan, value):
         """Write of one shadow entry, value in the low bits of a 32-bit word."""
@@ -548,7 +609,7 @@ class CoefUnit:
 
         bypass: (lut, ogain, skew) bits of ``ctrl_i``. A lane map apply takes
         ``lanemap``. ``commit`` passes the shadow bank through the limits with
-        F = 0 and u = 0, ``spare_commit`` swaps the spare with the set of
+        F = 0, u = 0 and no remainders, ``spare_commit`` swaps the spare with the set of
         ``spare_chan``. The caller leaves out requests that were cancelled.
         Either commit is checked against the baseline candidate, or confirmed
         at its token when there is none. Returns an Outcome with the event and
@@ -578,6 +639,8 @@ class CoefUnit:
             self.commit_table(spare_chan, baseline=baseline, solver=False)
             outcome.table_committed = spare_chan
 
+        if commit or spare_commit:
+            self.clear_remainders()
         if (commit or spare_commit) and baseline is None:
             self.confirm(event, outcome)
 

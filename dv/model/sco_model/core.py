@@ -892,7 +892,7 @@ class CoreModel:
                     previous=(0, 0, False), gap=False, parity_chan=None,
                     bypass=False, included=self.included(), lanemap=tuple(self.coef.lanemap),
                     cfg=dict(self.cfg), snapshot=None, proposal=None, program=False,
-                    aborted=False, metric=0, events=None)
+                    aborted=False, metric=0, events=None, limits_state=(None, None))
 
     # cycle events
 
@@ -954,6 +954,10 @@ class CoreModel:
                 window["aborted"] = True
             if cycle == period.slot(self.verdict_slot):
                 self._verdict(cycle, window)
+            if cycle == period.slot(LIMITS_START):
+                # the limits take the counts and remainders of this cycle, after an adaptation start
+                window["limits_state"] = (list(self.coef.acquisition),
+                                          [list(values) for values in self.coef.remainders])
             if cycle == period.slot(PROGRAM_END) and window["program"] and not window["aborted"]:
                 # an exception is raised in the cycle after the program budget ends
                 if window["proposal"].fault:
@@ -1192,6 +1196,7 @@ class CoreModel:
         self.parity_events = kept
 
         stale = any(period.window_last < token < cycle for token in self.token_cycles)
+        counts, remainders = window["limits_state"]
         table_check = self.coef.check is not None and self.coef.check.table
         self.table_check_before = table_check
         check_before = self.coef.check
@@ -1203,7 +1208,8 @@ class CoreModel:
                                    table_chan=self.tloop.table_ready(cycle - 1),
                                    token_since_window_end=stale,
                                    limits_taken=self._limiters_taken(cycle, period),
-                                   degraded_mask=self.excluded(self.mask_at(cycle - 1)))
+                                   degraded_mask=self.excluded(self.mask_at(cycle - 1)),
+                                   window_included=window["included"], counts=counts, remainders=remainders)
         event = outcome.event
         if table_check and event.confirm:
             self.lock_changes.append(cycle)

@@ -89,6 +89,27 @@ def test_mask_of_cycle_before_the_decision_point():
     assert unit.check.updated == [KIND_OFFSET]
 
 
+def test_window_that_left_a_slot_out_holds_with_the_mask_clear():
+    unit = CoefUnit(FOUR)
+    outcome = decide(unit, mask(FOUR), window_included=[True, False, True, True])
+    assert unit.degraded and outcome.event.kind_degraded == [False, True, True]
+    assert unit.check.updated == [KIND_OFFSET]
+    # the hold ends at the first window with every slot included and the mask clear
+    outcome = decide(unit, mask(FOUR), window_included=[True] * 4)
+    assert not unit.degraded and outcome.event.kind_degraded == [False] * 3
+    assert {KIND_GAIN, KIND_SKEW} <= set(unit.check.updated)
+    # every slot included is not enough while the mask has a bit set
+    decide(unit, mask(FOUR), degraded_mask=mask(FOUR, 2), window_included=[True] * 4)
+    assert unit.degraded
+
+
+def test_slot_left_out_in_the_other_builds():
+    build = Build(8, 12)
+    unit = CoefUnit(build)
+    decide(unit, mask(build), build=build, window_included=[slot != 5 for slot in range(8)])
+    assert not unit.degraded and {KIND_GAIN, KIND_SKEW} <= set(unit.check.updated)
+
+
 def test_hold_at_every_decision_point():
     unit = CoefUnit(FOUR)
     outcome = unit.decide(config(), False, False, False, None, 0, excluded=mask(FOUR, 2))
@@ -191,6 +212,27 @@ def test_closed_loop_entry_log_and_status():
         assert set(record.outcome.limits) <= {KIND_OFFSET}
     word, known = status_word(core, core.cycle, 0)
     assert known >> 11 & 1 and word >> 11 & 1
+
+
+def test_closed_loop_hold_from_the_window_after_the_mask_cleared():
+    # the mask clears after the verdict, so the window stays valid with its slot left out
+    steps = [{"do": "cfg", "window_log2": 10}, {"do": "ctrl", "adapt_en": True},
+             {"do": "windows", "count": 3, "signal": TONES},
+             {"do": "plant", "stuck": [[1, 100]]}, {"do": "windows", "count": 3},
+             {"do": "plant", "release": [1]}, {"do": "windows", "count": 1},
+             {"do": "at_decision", "offset": -1000, "steps": [{"do": "xclear", "mask": 2}]},
+             {"do": "windows", "count": 3}]
+    spec = {"name": "degraded_late_clear", "level": "core", "seed": 11, "step": steps,
+            "plant": {"gain_error": [0.0005, 0.0, -0.0004, 0.0003], "offset_lsb": [0.3, 0.0, -0.25, 0.2],
+                      "noise_lsb": 0.3}}
+    core = build_case(FOUR, spec).core
+    cleared = core.mask_changes[-1][0]
+    assert core.mask_changes[-1][1] == 0
+    index = next(i for i, record in enumerate(core.windows) if record.period.decision > cleared)
+    late, released = core.windows[index], core.windows[index + 1]
+    assert late.period.settle0 < cleared and late.verdict.valid
+    assert set(late.outcome.limits) == {KIND_OFFSET}
+    assert released.verdict.valid and {KIND_GAIN, KIND_SKEW} <= set(released.outcome.limits)
 
 
 def test_closed_loop_exit_and_other_builds():

@@ -1,6 +1,6 @@
 import pytest
 
-from sco_model.coef import DETECTOR_MAX, KIND_GAIN, KIND_OFFSET, KIND_SKEW, CoefUnit, detector_step
+from sco_model.coef import DETECTOR_BITS, KIND_GAIN, KIND_OFFSET, KIND_SKEW, CoefUnit, detector_step
 from sco_model.health import LOG_RESTART, EventLog
 from sco_model.solver import Proposal
 
@@ -40,14 +40,23 @@ def test_arithmetic_shift_of_negative_values():
     assert detector_step(-100, -3, 0) == -3
 
 
-def test_saturation_at_24_bits():
-    assert detector_step(DETECTOR_MAX, 1 << 20, 7) == DETECTOR_MAX
-    assert detector_step(-DETECTOR_MAX - 1, -(1 << 20), 7) == -DETECTOR_MAX - 1
-    # the clamped updates keep every reachable value inside 24 bits
+def test_no_saturation_and_bound_below_two_to_22():
+    assert detector_step(1 << 20, 32767, 0) == 32767
+    # the largest update at the largest shift stops one step short of 2^22
+    value = 0
+    for _ in range(4000):
+        value = detector_step(value, 32767, 7)
+    assert value == 32767 * 128 < 1 << DETECTOR_BITS
+    assert detector_step(value, 32767, 7) == value
     value = 0
     for _ in range(4000):
         value = detector_step(value, -32767, 7)
-    assert value == -32767 * 128 + 127 and abs(value) <= DETECTOR_MAX
+    assert value == -32767 * 128 + 127
+    # a value moved in from a larger shift falls back without wrapping
+    assert detector_step(value, -32767, 0) == -32767
+    # only an update beyond the clamp could leave the bound
+    with pytest.raises(AssertionError):
+        detector_step(32767 * 128, 40000, 7)
 
 
 @pytest.mark.parametrize("shift", [0, 1, 4, 7])
@@ -165,17 +174,21 @@ def test_restart_then_full_step():
     unit = settled()
     cfg = config(restart_skew=16, check_shift=15)
     expected = 0
+    total = 0
     outcomes = run_until_restart(unit, cfg, 40)
-    for outcome in outcomes[:-1]:
+    for index, outcome in enumerate(outcomes[:-1]):
         expected = by_hand(expected, 40, 4)
-        assert outcome.event.row == 9 and outcome.limits[KIND_SKEW].delta[1] == 1
+        result = outcome.limits[KIND_SKEW]
+        total += result.delta[1]
+        # 40 units at u = 5 are 1.25 units a window, carried exactly by the remainder
+        assert outcome.event.row == 9 and result.delta[1] in (1, 2)
+        assert (total << 16) + result.remainders[1] == (index + 1) * 5 << 14
     assert by_hand(expected, 40, 4) > 16 << 4 >= expected
     assert len(outcomes) == 8
     last = outcomes[-1].event
     assert last.restart == [False, False, True] and last.row == 9 and last.confirm
-    assert outcomes[-1].limits[KIND_SKEW].delta[1] == 1
     assert unit.acquisition == [31, 31, 0]
-    assert unit.detectors[KIND_SKEW] == [0] * M
+    assert unit.detectors[KIND_SKEW] == [0] * M and unit.remainders[KIND_SKEW] == [0] * M
 
     # the check window of the restart's commit limits with a count of zero
     outcome = decide(unit, cfg, skew_proposal(40))
