@@ -3,6 +3,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from .build import GAIN_FRAC, LATENCY
+from .coef import LOOP_RESET
 from .fixed import entry_delta, entry_parity_error
 from .generation import StimulusError
 
@@ -83,7 +84,7 @@ class Register:
 CONFIG = (
     ("KIND_EN", 0x080, 3, 0xF, None),
     ("WINDOW_LOG2", 0x084, 4, 16, (10, 18)),
-    ("MU_SHIFT_MAX", 0x088, 11, 0x884, None),
+    ("MU_SHIFT_MAX", 0x088, 11, LOOP_RESET["mu_shift_max"], None),
     ("OFFSET_LIMIT", 0x08C, 15, 512, None),
     ("OFFSET_STEP", 0x090, 15, 256, None),
     ("GAIN_LIMIT", 0x094, 15, 8192, None),
@@ -111,11 +112,11 @@ CONFIG = (
     ("SMOOTH_SHIFT", 0x0EC, 2, 2, (1, 7)),
     ("DISTINCT_MIN", 0x0F0, 14, None, None),
     ("RAIL_SHIFT", 0x0F4, 4, 6, None),
-    ("CHECK_SHIFT", 0x120, 3, 5, None),
-    ("RESTART_SHIFT", 0x124, 2, 4, None),
-    ("RESTART_OFFSET", 0x128, 15, 32, None),
-    ("RESTART_GAIN", 0x12C, 15, 512, None),
-    ("RESTART_SKEW", 0x130, 14, 512, None),
+    ("CHECK_SHIFT", 0x120, 3, LOOP_RESET["check_shift"], None),
+    ("RESTART_SHIFT", 0x124, 2, LOOP_RESET["restart_shift"], None),
+    ("RESTART_OFFSET", 0x128, 14, LOOP_RESET["restart_offset"], None),
+    ("RESTART_GAIN", 0x12C, 14, LOOP_RESET["restart_gain"], None),
+    ("RESTART_SKEW", 0x130, 14, LOOP_RESET["restart_skew"], None),
 )
 
 COUNTERS = ("WINDOW_COUNT", "INVALID_COUNT", "COMMIT_COUNT", "TABLE_COUNT", "ROLLBACK_COUNT",
@@ -140,7 +141,7 @@ def register_map(build):
 
     registers = [
         one(0x000, "ID", 31, 0, RO, 0x53434F52),
-        Register(0x004, "VERSION", [Field("MAJOR", 15, 8, RO, 1), Field("MINOR", 7, 0, RO, 0)]),
+        Register(0x004, "VERSION", [Field("MAJOR", 15, 8, RO, 1), Field("MINOR", 7, 0, RO, 1)]),
         Register(0x008, "BUILD", [Field("LATENCY", 31, 24, RO, LATENCY), Field("CODE_WIDTH", 23, 16, RO, n),
                                   Field("CHANNELS", 15, 8, RO, m), Field("LANES", 7, 0, RO, build.lanes)]),
         Register(0x010, "CTRL", [Field("BYPASS_SKEW", 6, 6, RW), Field("BYPASS_OGAIN", 5, 5, RW),

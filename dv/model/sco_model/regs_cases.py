@@ -78,6 +78,8 @@ def scenario_map(build, seed, spec, hypothesis=None):
               ("MU_SHIFT_MAX", [0xFFF, 0x1F0F, 0x0F0, 0x884]),
               ("CHECK_SHIFT", [0xF, 0x10, 5]),
               ("RESTART_SHIFT", [7, 0xF, 4]),
+              ("RESTART_OFFSET", [0x7FFF, 0xFFFF, 0]),
+              ("RESTART_GAIN", [0x7FFF, 0x18000, 512]),
               ("RESTART_SKEW", [0x7FFF, 0xFFFF, 512]),
               ("COEF_SEL", [0x300, 0x200 | (m - 1), 0x100, m, 0x000]),
               ("SNAP_SEL", [0x800, 0xF00, 0x1700, 0x0700, 0x1600 | (m - 1), m, 0]),

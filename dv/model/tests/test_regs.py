@@ -1,6 +1,7 @@
 import pytest
 
 from sco_model.build import Build
+from sco_model.coef import LOOP_RESET, cfg_reset
 from sco_model.generation import StimulusError
 from sco_model.regs import FULL, IRQ, InterruptState, RegisterModel, register_map
 from sco_model.regs_vectors import RegsScript
@@ -29,6 +30,16 @@ def test_map_matches_document():
         assert by_name[name].fields[0].legal == (low, high), name
     assert by_name["OVR_COUNT0"].offset == ovr_offset
     assert len(model) == len(registers) + 32
+
+
+def test_loop_reset_values_in_one_place():
+    by_name = {register.name: register for register in register_map(Build(16, 12)).values()}
+    cfg = cfg_reset(12)
+    for name, value in LOOP_RESET.items():
+        assert by_name[name.upper()].reset == value == cfg[name], name
+    for name in ("RESTART_OFFSET", "RESTART_GAIN", "RESTART_SKEW"):
+        assert by_name[name].mask() == 0x7FFF, name
+    assert by_name["VERSION"].reset == 0x101
 
 
 @pytest.mark.parametrize("build", BUILDS, ids=str)
