@@ -952,7 +952,9 @@ class SoftwarePlan:
     SIGNALS = [{"kind": "random"}, {"kind": "random", "span": 40}, TONE,
                {"kind": "multitone", "frequencies_mhz": [137.0, 611.0, 1013.0, 1787.0], "level_dbfs": -15.0},
                {"kind": "noise", "low_mhz": 108.0, "high_mhz": 1794.0, "level_dbfs": -12.0}]
-    CFG = {"mu_shift_max": (0, 4), "metric_margin": (1, 5), "metric_floor": (64, 1024), "kind_en": (0, 15),
+    # MU_SHIFT_MAX is drawn field by field, offsets, gains and skews from bit 0 up
+    MU_SHIFT_FIELDS = ((0, 4), (0, 8), (0, 8))
+    CFG = {"mu_shift_max": MU_SHIFT_FIELDS, "metric_margin": (1, 5), "metric_floor": (64, 1024), "kind_en": (0, 15),
            "fault_rollbacks": (1, 15), "fault_bounds": (1, 15)}
     WEIGHTS = {"traffic": 6, "ready": 2, "ctrl": 3, "cfg": 2, "fclear": 1, "xclear": 1, "commit": 2,
                "reset": 1}
@@ -998,9 +1000,14 @@ class SoftwarePlan:
 
     def _cfg(self):
         name = list(self.CFG)[int(self.rng.integers(len(self.CFG)))]
-        low, high = self.CFG[name]
         self.changed.add(name)
-        yield {"do": "cfg", name: int(self.rng.integers(low, high + 1))}
+        if name == "mu_shift_max":
+            value = sum(int(self.rng.integers(low, high + 1)) << (4 * index)
+                        for index, (low, high) in enumerate(self.MU_SHIFT_FIELDS))
+        else:
+            low, high = self.CFG[name]
+            value = int(self.rng.integers(low, high + 1))
+        yield {"do": "cfg", name: value}
 
     def _fclear(self):
         yield {"do": "fclear", "mask": int(self.rng.integers(1, 64))}

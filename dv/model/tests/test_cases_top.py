@@ -169,6 +169,15 @@ def test_software_plan_writes_the_configuration_again_after_a_reset():
     assert found
 
 
+def test_software_plan_draws_every_field_of_mu_shift_max():
+    drawn = [step["mu_shift_max"] for seed in range(40) for step in plan_steps(seed)
+             if step.get("do") == "cfg" and "mu_shift_max" in step]
+    fields = [[value >> (4 * index) & 0xF for value in drawn] for index in range(3)]
+    assert drawn and all(value >> 12 == 0 for value in drawn)
+    assert max(fields[0]) <= 4 and max(fields[1]) <= 8 and max(fields[2]) <= 8
+    assert all(len(set(values)) >= 4 for values in fields)
+
+
 def test_software_step_emits_commands_of_the_existing_kinds():
     _, listed = commands(SMALL, [{"do": "software", "seed": 3, "count": 12}],
                          plant={"noise_lsb": 0.3})
