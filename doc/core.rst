@@ -124,7 +124,7 @@ All times are solve slot cycles, counted by ``period_t.count``.
        not, and leaves no proposal
    * - 3584 to 4094
      - the coefficient unit limits the proposal, with the acquisition counts
-       as they stand in cycle 3584
+       and the remainders as they stand in cycle 3584
    * - 4095
      - decision point
 
@@ -182,7 +182,8 @@ These rules settle what :doc:`calibration` leaves to the implementation:
   bound hit count, and a kind that fits clears it. When a count becomes equal
   to ``FAULT_BOUNDS``, ``fault_bound`` is raised with the lowest such kind.
   Counts saturate at 15.
-* The degraded hold of the 4-way build follows the exclusion mask as it is
+* The degraded hold of the 4-way build follows the included slots latched
+  at settle 0 of the decision point's window and the exclusion mask as it is
   in cycle *d* − 1. A kind under the degraded hold counts as held for the
   limits, the detectors and the proposal, but the held state of the gating and
   its ``kind_hold`` event are kept apart from it.
@@ -191,20 +192,35 @@ These rules settle what :doc:`calibration` leaves to the implementation:
   restart is registered with the outcome of the decision point.
 * The check state holds whether the pending commit is fine and whether its
   check has failed once. Both clear at every commit.
-* A kind is under the degraded hold when the mask has a bit set and the kind
-  is enabled in ``KIND_EN``, as for the gating, and ``LOG_KIND_DEGRADED`` is
-  raised when a kind goes from not under it to under it. ``STATUS.DEGRADED``
-  shows whether the mask in cycle *d* − 1 of the latest decision point had a
-  bit set, from cycle *d* on and whatever ``KIND_EN`` holds. It stays 0 in the
-  other builds.
+* A kind is under the degraded hold when the window left a slot out or the
+  mask has a bit set, and the kind is enabled in ``KIND_EN``, as for the
+  gating. ``LOG_KIND_DEGRADED`` is raised when a kind goes from not under it
+  to under it. ``STATUS.DEGRADED`` shows whether the window of the latest
+  decision point left a slot out or its mask in cycle *d* − 1 had a bit set,
+  from cycle *d* on and whatever ``KIND_EN`` holds. It stays 0 in the other
+  builds.
 * A kind's detector values clear at every decision point at which its step
   size shift, from the counts in cycle 3584, is not greater than
   ``RESTART_SHIFT``, whether or not the detectors update there. They also
   clear, with the acquisition counts, in every cycle in which adaptation
   starts to run.
 * A solver commit is fine when the step size shift that its limits used for
-  every kind it changes (from the counts in cycle 3584) is at least
-  ``CHECK_SHIFT``. A repeated check takes row 4 with no action and no token.
+  each gain and skew kind that it changes (from the counts in cycle 3584) is
+  at least ``CHECK_SHIFT``. A commit that changes only the offsets is
+  therefore fine. A repeated check takes row 4 with no action and no token.
+* The remainders of a kind whose limits fit are written at a decision point
+  that takes row 9 or row 10, also when the kind's update is zero, so that a
+  residual of less than one unit a window builds up without a commit. Row 8,
+  the rows that do not evaluate the limits, a held kind and a kind that finds
+  no fitting *h* keep them. The remainder of an excluded channel is not
+  written.
+* The limits take the remainders as they stand in cycle 3584, as they take
+  the acquisition counts, so an adaptation start in that cycle clears both
+  before the limits take them. An adaptation start in cycles 3585 to *d* − 1
+  clears them when it happens, and the decision point then writes the
+  remainders of its limits over the cleared ones.
+* A rollback clears every remainder at its decision point, and a restart
+  clears the remainders of its kind after the decision point's own action.
 * The consecutive rollback count saturates at 15, and ``fault_rollbacks`` is
   raised when it becomes equal to ``FAULT_ROLLBACKS``.
 * An acquisition count increments when a solver commit whose update changed
@@ -237,7 +253,8 @@ adaptation starts to run or freeze is asserted is cancelled instead,
 
 A shadow commit takes the limits of :doc:`calibration` with F = 0 and
 u = 0 for every kind on the residual shadow − active, one channel at a time,
-before it can travel. Its limits start in the first cycle *r* in which the
+before it can travel. Its limits take every remainder as zero, and the token
+of a shadow or spare commit clears every remainder. Its limits start in the first cycle *r* in which the
 request is seen and again in the cycle after every decision point while it
 waits, and the request counts as waiting from cycle *r* + 6M + 69, where *r*
 is the latest start. No software token issues while those limits run, so a
