@@ -95,7 +95,8 @@ Built and tested:
   fault on an exception. Its worst case is counted from the microcode and
   checked by an assertion against the budget.
 - Coefficient unit: shadow, active and last-good banks and table maps,
-  limits with mean removal, halvings and an exact zero sum, the step
+  limits with mean removal, halvings, an exact zero sum and a 22-bit remainder
+  per kind and channel carried between updates, the step
   schedule, the residual-spread metric, decision rows 1 to 10, the check
   with confirmation and rollback for a worse metric, a time-out or a
   cancellation, retire on a parity error, software tokens for bypass, lane
@@ -106,9 +107,10 @@ Built and tested:
   acquisition counts. Per kind and channel, a 24-bit re-acquisition detector
   fed by the full-step updates of the limiter's first pass, which restarts a
   kind's schedule when its residual stays away from zero. The check of a fine
-  commit (every changed kind at a step size shift of at least `CHECK_SHIFT`)
-  is repeated once before a rollback. In the 4-way build, gain and skew hold
-  while a channel is excluded, shown in `STATUS.DEGRADED`.
+  commit (every changed gain and skew kind at a step size shift of at least
+  `CHECK_SHIFT`) is repeated once before a rollback. In the 4-way build, gain
+  and skew hold while a channel is excluded or the window left a slot out,
+  shown in `STATUS.DEGRADED`. Register map version 1.1.
 - Histogram unit: P lane RAMs and an ensemble RAM of 2^N 32-bit counters,
   two counters a word, each a read-modify-write pipeline at one increment a
   cycle with forwarding at every distance and saturation; runs cleared at
