@@ -551,10 +551,16 @@ module tb_coef;
     check(sw_cancel_o === e_cancel, "software requests cancelled");
     check(shadow_o === r_shadow, "shadow bank");
     check(degraded_o === r_degraded, $sformatf("degraded %b, expected %b", degraded_o, r_degraded));
-    // a clear that meets the passes takes effect at their end
-    if (!dut.g_limits[0].u_limits.busy_o) check_remainders(0, dut.g_limits[0].u_limits.remainder_q);
-    if (!dut.g_limits[1].u_limits.busy_o) check_remainders(1, dut.g_limits[1].u_limits.remainder_q);
-    if (!dut.g_limits[2].u_limits.busy_o) check_remainders(2, dut.g_limits[2].u_limits.remainder_q);
+    // a clear that meets the passes takes effect in the cycle after their end
+    if (!dut.g_limits[0].u_limits.busy_o && !dut.g_limits[0].u_limits.clear_wait_q) begin
+      check_remainders(0, dut.g_limits[0].u_limits.remainder_q);
+    end
+    if (!dut.g_limits[1].u_limits.busy_o && !dut.g_limits[1].u_limits.clear_wait_q) begin
+      check_remainders(1, dut.g_limits[1].u_limits.remainder_q);
+    end
+    if (!dut.g_limits[2].u_limits.busy_o && !dut.g_limits[2].u_limits.clear_wait_q) begin
+      check_remainders(2, dut.g_limits[2].u_limits.remainder_q);
+    end
   endfunction
 
   function automatic void check_remainders(int kind, sco_coef_pkg::remainder_vec_t remainders);
