@@ -411,6 +411,13 @@ Misses, each listed with its best figure after two attempts:
   skew passes' compressor tree up to its step limit. Left: the top-level
   vectors run the core model twice, about 64% of their generation.
 
+- Shadow commit timing against the model. The limiter's extra mean pass over
+  the remainder sums makes its limits take 11M + 206 cycles from the request
+  (`doc/core.rst`, "Software tokens"), where the model still waits 6M + 69.
+  Every scenario with a shadow commit therefore sees its software token later
+  than the model expects, and the eleven tests listed with this reason in the
+  test list fail from that token on.
+
 Calibration limits, each stated in the specification with a test that shows
 it:
 
