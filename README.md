@@ -245,7 +245,7 @@ of this version and was not repeated in them (Long runs).
 | `sco_skew` with fill sums of W + 10 bits equal to its sources at commit `6031b72` (W + 12 bits), read from git at run time | proved at (16, 12) by Yosys's `equiv_make`, `equiv_simple -seq 2` and `equiv_induct -seq 2`: 173,128 paired bits, 1,088 of them (the fill outputs) by `equiv_simple` and the rest by merging the logic both share, 639 s and 1.4 GB beside the lint and the unit equivalence check on two cores; with the word one bit narrower the same script at L = 8, M = 4 proved none of the 272 fill outputs by `equiv_simple` and was stopped in `equiv_induct` after 5.5 minutes in all | `make skew-equivalence` |
 | ownership of the shadow bank, spare set and histogram RAMs while adaptation runs, each software request cleared exactly once, every APB access within its wait states | proved, k-induction depth 8, base case 8 cycles, `sco_regs` at L = 8, M = 4, N = 4 with every input free; every proved property also runs as a concurrent assertion in the testbenches | `make formal` |
 | synthesis of `sco_top`, (16, 12) | worst slack +45 ps on the estimate (met), 806,133 cells, 153,165 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 254,522 µm². Before buffering, 1139 endpoints below zero, worst −313 ps (3207 and −847 ps before the register stages on the spare port, the solver's decoded selects and the split slope product) | `make synth` |
-| synthesis of units alone | `sco_coef` met with 20 ps to spare (47,005 cells), `sco_health` met with 49 ps to spare (19,969 cells), `sco_solver` with 46 ps (41,682 cells), `sco_lutpool` with 60 ps (27,397 cells), `sco_stats` with 2 ps (380,868 cells) | `make synth SYNTH_TOP=<unit>` |
+| synthesis of units alone | `sco_coef` met with 6 ps to spare (60,463 cells, with the remainders of the limits), `sco_health` met with 49 ps to spare (19,969 cells), `sco_solver` with 46 ps (41,682 cells), `sco_lutpool` with 60 ps (27,397 cells), `sco_stats` with 2 ps (380,868 cells) | `make synth SYNTH_TOP=<unit>` |
 | layout of the 8-lane, 4-channel, 10-bit build | 241,645 cells, 47,481 flip-flops, 38 macros placed in columns with their halo; every net routed (420,812), 0 router DRC violations, every port with a minimum and a maximum delay. With a hold repair margin of 20 ps: setup +23.6 ps and hold +70.9 ps at the slow corner, setup +1020.3 ps and hold −5.4 ps (4 endpoints, −8.4 ps in all) at the fast corner, a miss; with 40 ps, hold +7.7 ps at the fast corner and setup −28.4 ps (2 endpoints) at the slow corner (see Known issues). Layout took about 30 minutes on 4 threads, peak 4.2 GB | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`) |
 | equivalence of the units of that build, synthesized alone with the inner stages kept | proved for `sco_period`, `sco_tloop`, `sco_regs`, `sco_hist`, `sco_health`, `sco_coef` and `sco_solver` (12 to 355 s each, an earlier run), and for `sco_skew` on this version (55,991 cells, 827 s and 1.7 GB on one thread with a budget of 2,400 s); `sco_datapath` and the whole netlist not run on this version (see Known issues) | `make pnr-units` (`PNR_UNITS=sco_skew PNR_THREADS=1 PNR_UNIT_BUDGET=2400` for `sco_skew`) |
 | gate-level test: the synthesized netlist of that build from an unknown state, with the kit's cell models and the project's macro models, against the model's vectors of `top_identity` at 8 lanes | 1488 checks passed, 0 failed | `make pnr` (`pnr-gates`) |
