@@ -289,3 +289,26 @@ def test_adaptation_restarted_after_cycle_3584_keeps_the_limits_of_its_counts():
     assert record.verdict.valid and record.outcome.event.row == 9
     assert all(result.shift >= 2 for result in record.outcome.limits.values())
     assert all(result.shift <= 1 for result in after.outcome.limits.values())
+
+
+# known issue: the residue channel takes the sum of the other channels' carries, and its
+# remainder pays back what the next residual corrects as well, so on a noise-free residual it
+# swings by several units while the other channels dither by one
+@pytest.mark.xfail(reason="lowest included channel swings by up to M/2 units on a noise-free residual",
+                   strict=False)
+@pytest.mark.parametrize("seed", range(5))
+def test_noise_free_loop_settles_every_channel(seed):
+    rng = np.random.default_rng(seed)
+    unit = CoefUnit(BUILD)
+    cfg = config(restart_skew=0)
+    target = rng.integers(-400, 400, M)
+    target -= int(target.mean())
+    target[0] -= target.sum()
+    worst = [0.0] * M
+    for window in range(60):
+        resid = [int(value - 16 * active) for value, active in zip(target, unit.active.skew)]
+        decide(unit, cfg, resid_of(KIND_SKEW, dict(enumerate(resid))))
+        if window >= 30:
+            worst = [max(w, abs(value / 16 - active)) for w, value, active in zip(worst, target, unit.active.skew)]
+    assert max(worst[1:]) <= 2
+    assert worst[0] <= 2
