@@ -1185,8 +1185,8 @@
         '{16'h0088, 12, 32'h884},
         '{16'h0120, 4, 32'd5},
         '{16'h0124, 3, 32'd4},
-        '{16'h0128, 16, 32'd32},
-        '{16'h012C, 16, 32'd512},
+        '{16'h0128, 15, 32'd0},
+        '{16'h012C, 15, 32'd512},
         '{16'h0130, 15, 32'd512}
     };
     scene = "reset values";
@@ -1198,6 +1198,7 @@
     end
     check(cfg_o.mu_shift_max[0] == 4'd4 && cfg_o.mu_shift_max[1] == 4'd8
           && cfg_o.mu_shift_max[2] == 4'd8, "MU_SHIFT_MAX fields by kind after reset");
+    read_expect(16'h0004, 32'h0000_0101, "register map version 1.1");
 
     // any value of the field width, the bits above it read zero
     scene = "writes of every value width";
