@@ -178,7 +178,7 @@ class CoreModel:
         self.stream = Stream(build, self.tables, self._masks_seen, self._parity_seen)
         self.coef = coef_unit.CoefUnit(build)
         # the coefficient unit limits a shadow commit, one channel at a time, before its token
-        self.shadow_limit_cycles = 6 * build.channels + 69
+        self.shadow_limit_cycles = 11 * build.channels + 206
         self.sequencer = Sequencer()
         self.faults = FaultRegister()
         self.log = EventLog(build, self.window_index)

@@ -112,15 +112,15 @@ def test_software_tokens_and_snapshot_reads():
                      {"do": "idle", "frames": 1},
                      {"do": "shadow", "kind": "offset", "chan": 2, "value": -40},
                      {"do": "swreq", "commit": True, "map_apply": [1, 0, 2, 3]},
-                     {"do": "traffic", "frames": 100}]}
+                     {"do": "traffic", "frames": 300}]}
     case = build_case(build, spec)
     core = case.core
     decision = core.windows[0].period.decision
     # the request follows the second shadow write, one idle frame after the first
     request = decision + 1 + 400 + 1
     cycle, generation, software = core.tokens[-1]
-    # the shadow commit waits for its limits, 6M + 69 cycles from its request
-    assert software and cycle == request + 6 * build.channels + 70
+    # the shadow commit waits for its limits, 11M + 206 cycles from its request
+    assert software and cycle == request + 11 * build.channels + 207
     assert generation.lanemap == (1, 0, 2, 3)
     assert generation.offset == (0, 40, -40, 0)
 
