@@ -368,10 +368,45 @@ of the kind then takes the whole residual, and the schedule starts again. A
 limit of zero turns the restart of its kind off.
 
 The limits are set well above the spread of the averaged residual on
-broadband traffic at W = 16, so noise does not restart a kind. Their unit is
-the coefficient's, as for the step limits. At a smaller W the random part of
-the residual grows as 2^((16 − W)/2), and software that runs the loop at a
-smaller W raises the limits to match.
+broadband traffic at W = 16, so noise does not restart a kind. On both kinds
+of broadband traffic of :doc:`verification` the 2^−4 average of the
+full-step updates stays below 156 gain units and 111 skew units, against the
+reset limits of 512 (``make model-broadband``). Their unit is the
+coefficient's, as for the step limits. At a smaller W the random part of the
+residual grows as 2^((16 − W)/2), and software that runs the loop at a
+smaller W raises the limits to match. A kind whose ``MU_SHIFT_MAX`` field
+does not exceed ``RESTART_SHIFT`` never runs its detectors, which is why
+``RESTART_OFFSET`` resets to 0. Software changes ``RESTART_SHIFT`` only while
+adaptation is stopped, because the detector values keep the scale of the old
+shift until they clear when adaptation starts to run.
+
+Broadband traffic and drift
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On broadband traffic the error of the committed gains and skews is the
+average of the random part of the residual over the windows that the step
+spans, so it falls by about 3 dB for each step of ``MU_SHIFT_MAX`` once the
+schedule has reached it. The loop is specified, at W = 16 and from reset with
+converter errors within the ranges of target 1, to hold every interleaving
+spur of the committed coefficients below −73 dBFS (target 1 with 3 dB to
+spare) from window 2048 on, on both kinds of broadband traffic of
+:doc:`verification`, in the (16, 12), (8, 12) and (4, 12) builds.
+
+A settled loop follows a slow drift of the converter's errors with a lag of
+about 2^``MU_SHIFT_MAX`` windows times the drift per window. The
+specification takes a skew drift of at most 0.05 ps/K and a gain drift of at
+most 0.01 %/K for the converter, and a die temperature slew of at most 1 K/s.
+A window of W = 16 lasts 174 µs, so that is 9 · 10^−6 ps of skew and
+1.7 · 10^−8 of gain per window. The largest drift that the settled loop at
+``MU_SHIFT_MAX`` = 8 tracks within target 1 is estimated at 10^−4 ps of skew
+and 6 · 10^−7 of gain per window, from the step response of the model's
+closed loop on the DOCSIS-like band, and a ramp of 10^−3 ps and 5 · 10^−6 per
+window is not tracked (``make model-broadband``). A step of the converter's
+errors within the ranges of target 1 is followed at the settled step with a
+time constant of about 280 windows, so a step that lifts the averaged
+residual above a restart limit (a step of ±1 ps of skew and ±0.5% of gain
+lifts it to 683 and 660 units) restarts its kind, which then acquires again
+as from reset.
 
 Residual-spread metric
 ----------------------

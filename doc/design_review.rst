@@ -6,7 +6,9 @@ with its fix and the tests that cover it. A test marked long in
 ``dv/tests/tests.toml`` runs in ``make test-long`` and is named as covering a
 row only where it passed on the RTL of this version, in one of the two rounds
 of long runs that the README lists. Every other test named runs in
-``make test``. Where a long run that bears on a row failed, the row says so.
+``make test``. Rows DR-35 to DR-46 come from a review of the step schedule,
+re-acquisition, repeated check and degraded mode that read the specification
+of those rules alone, while their first implementation was being written. Where a long run that bears on a row failed, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -451,3 +453,63 @@ of long runs that the README lists. Every other test named runs in
        fs/6 gives the included slots of these builds the samples of an
        in-band tone, and the mirror of fs/(2M) about fs/4 is refused.
      - test_alias_excluded in the model's tests
+   * - DR-35
+     - A settled kind at a step size shift of 8 rounds away every update below 128 units. On a tone, which does not dither the rounding, a channel that drifts stops about 128 units off (0.1% of gain, 0.15 ps of skew), and a drift on alternating channels leaves skew spurs near −56 dBFS at 1.8 GHz with no log and no fault.
+     - high
+     - Each kind and channel carries a remainder of 2^−16 units into the next commit, so a residual of less than one unit per window is corrected at the rate of the step. The remainders of a kind sum to between 0 and M_I − 1 and stay within 22 bits.
+     - test_remainders (a quarter unit a window commits a unit every four windows, the sum bound at M_I = 15 and 16, the clears), limiter_all and decision_rows_all on both simulators
+   * - DR-36
+     - A restart limit of 512 units set against the spread of the averaged residual that the broadband figures of 16 windows imply (2.5 to 8 standard deviations) would let noise restart a kind every few hundred windows, and each restart commits one window's noise in full.
+     - high
+     - The spread was measured on both kinds of broadband traffic at W = 16: the 2^−4 average of the full-step updates peaks at 156 gain and 111 skew units against the limit of 512. At W = 12 noise reaches the reset limits (one restart in 64 windows), and the specification states that software raises the limits by 2^((16 − W)/2) below W = 16.
+     - test_broadband_loop (W = 12, limits raised four times, no restart), restart_none and its top-level twin
+   * - DR-37
+     - The offsets settle at a step size shift of 4, below ``CHECK_SHIFT`` = 5, and nearly every broadband commit moves an offset, so no commit would be fine and every check would rest on one window.
+     - high
+     - A commit is fine when the gain and skew kinds that it changes have reached ``CHECK_SHIFT``. The offsets do not count, because the metric hardly sees them.
+     - test_remainders (fine judged by gain and skew), check_repeat_rollback, check_repeat_confirm and their top-level twins
+   * - DR-38
+     - A step of the converter's errors below the restart limit (for example 0.6 ps on alternating channels) is left to the settled step, which needs several hundred windows at W = 16 to bring it back within target 1.
+     - medium
+     - None in the design. The step response is stated in the specification with its figure from the model's closed loop, and a step of ±1 ps and ±0.5% lifts the averaged updates to 683 and 660 units, above the restart limits.
+     - restart and its top-level twin (W = 12, limits scaled to the window)
+   * - DR-39
+     - In the 4-way build, software clears ``EXCLUDE`` after the verdict. The window was estimated from three slots, the mask at d − 1 is clear, and gain and skew from three slots would commit.
+     - medium
+     - The degraded hold also applies at a decision point whose window left a slot out, so it ends only at the first window with every slot included.
+     - test_degraded (the window that left a slot out holds with the mask clear), degraded_release and its top-level twin
+   * - DR-40
+     - A kind pinned at its bound with a small outward residual fits at a halving that rounds the update to zero, so its bound hit count clears and no bound fault is raised.
+     - medium
+     - With the remainders, the rounded-away part accumulates until the update reaches a unit at every halving, and then the kind counts a bound hit as before.
+     - test_remainders (no fit keeps values and remainders), limiter_all
+   * - DR-41
+     - The layout of ``MU_SHIFT_MAX`` changed, so software written for the first register map that writes 4 sets the gain and skew fields to 0.
+     - medium
+     - The register map version reads 1.1, and doc/interface.rst states the change.
+     - regs_map and its top-level twin, regs_race
+   * - DR-42
+     - At the reset values the offsets' step never exceeds ``RESTART_SHIFT``, so ``RESTART_OFFSET`` has no effect.
+     - low
+     - ``RESTART_OFFSET`` resets to 0, and the specification states that a kind whose largest step shift does not exceed ``RESTART_SHIFT`` never restarts.
+     - test_reacquisition (the offsets never run at the reset values)
+   * - DR-43
+     - The detector's saturation can never act, because \|a\| stays below 2^22, and a limit of 32768 or more could never be reached.
+     - low
+     - No saturation, the bound is asserted, and the limits are 15 bits.
+     - test_reacquisition (no saturation, bound below 2^22), coef_reacquire
+   * - DR-44
+     - A change of ``RESTART_SHIFT`` leaves the detector values at the old scale, so a kind can restart at once after the write.
+     - low
+     - None. Software changes ``RESTART_SHIFT`` with adaptation stopped, which clears the detectors.
+     - none
+   * - DR-45
+     - A restart at a decision point that also commits the kind commits at the fine step, and the confirmation of that commit sets the count to 1, so the schedule after a restart differs from the one after reset by one commit.
+     - low
+     - None. The order is stated in the specification.
+     - test_reacquisition (restart, then the full step)
+   * - DR-46
+     - The residue of step 3d goes to the lowest-numbered included channel, so with remainders that channel's applied value swings by up to M/2 units on a residual without noise, about 9 fs of skew or 57 ppm of gain at M = 16.
+     - low
+     - None. The swing leaves spurs far below target 1.
+     - test_remainders (a noise-free loop settles every channel, an expected failure that records the swing)

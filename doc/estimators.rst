@@ -514,7 +514,10 @@ to 3, and a −1 dBFS tone at 1.8 GHz shows an image at −58.8 dBFS
 estimators. It falls only with more samples, and the 2^20 cycles of the
 convergence target hold too few of them for this traffic. The noise of this
 case also repeats every 2^24 samples, about seven and a half windows, and its
-error stops falling after that (see below). The gain error of a window also
+error stops falling after that (see below). On traffic that does not repeat,
+the step schedule of :doc:`calibration` goes on averaging after the
+convergence target, and the error goes on falling until the step settles
+(see "Broadband traffic and drift" there). The gain error of a window also
 enters the adjacent-difference energies of both pairs of its channel, and the
 skews of a broadband run follow the gain error as well as their own noise. A
 larger ``MU_SHIFT_MAX`` lowers the error that the schedule settles at on

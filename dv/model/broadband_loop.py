@@ -120,8 +120,8 @@ class LoopRun:
         unit = self.core.coef
         limit = type(unit).limit.__get__(unit)
 
-        def recorded(kind, resid, included, fraction, shift, cfg):
-            result = limit(kind, resid, included, fraction, shift, cfg)
+        def recorded(kind, resid, included, fraction, shift, cfg, *remainders):
+            result = limit(kind, resid, included, fraction, shift, cfg, *remainders)
             if fraction:
                 self.centered[kind] = (list(result.centered), list(included), fraction)
             return result
