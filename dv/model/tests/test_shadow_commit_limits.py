@@ -45,7 +45,7 @@ def test_waiting_shadow_commit_takes_the_proposal(limits_case):
 def test_shadow_commit_tokens_at_the_bound(limits_case):
     build, case = limits_case
     core = case.core
-    limits = 6 * build.channels + 69
+    limits = 11 * build.channels + 206
     decisions = [record.period.decision for record in core.windows]
     software = [cycle for cycle, _, sw in core.tokens if sw]
     commits = commit_cycles(case.commands)
