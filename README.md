@@ -37,19 +37,24 @@ is built and runs at `sco_top` (below). Targets 2, 3 and 4 are met on the
 RTL over their whole stated range, and target 1 on the RTL for −1 dBFS tones
 from 100 MHz to 1.8 GHz, at every k·fs/(2M) and k·fs/M with 1 MHz either
 side, under the fixed skew pattern and in the 8-way and 4-way builds
-(Measured results, each with its make target). The RTL has not changed
-since the round of long runs that measured those figures. A second round
-ran every long test that had not yet run on this RTL and repeated the
-target 1 runs from 100 MHz to 1.8 GHz, which pass with the same figures
-(Long runs). Coverage, the seven proofs
-and the 30 mutants run in CI. Listed as misses after two attempts, each with
-its best figure (Known issues): target 1 under broadband traffic, which is
-limited by estimation noise; the equivalence proof of the whole reduced
-layout; the layout's timing on this version, which misses by 5.4 ps of hold
-or 28.4 ps of setup; and the CI time on two cores. No known issue loses,
-duplicates or misplaces a sample or frame, and none hangs the block. The
-calibration's stated limits under particular traffic with a channel
-excluded are listed with the spur levels they leave.
+(Measured results, each with its make target). Those long runs were made
+on the RTL of release 1.0. Since then the coefficient unit has gained the
+step schedule for broadband traffic (remainders carried between updates, one
+step limit per kind, re-acquisition, the repeated check of fine commits) and
+the degraded mode of the 4-way build, and the skew unit's fill sums were
+narrowed, which is proved to change no output. The long target runs have not
+been repeated on this RTL. The short target tests of `make test` pass on it,
+and so does the model's closed loop for targets 1 and 2 (`make
+model-targets`), which is bit exact with the RTL in every test of
+`make test`. Coverage, the seven proofs and the 30 mutants run in CI. Listed
+as misses, each with its best figure (Known issues): target 1 on live
+broadband traffic with 3 dB to spare, for which the loop was redesigned and
+which it does not yet meet at its reset configuration; the layout and the
+equivalence of the reduced build (see Known issues for this version's
+figures); and the CI time on two cores. No known issue loses, duplicates or
+misplaces a sample or frame, and none hangs the block. The calibration's
+stated limits under particular traffic are listed with the spur levels they
+leave.
 
 ## Features
 
@@ -214,7 +219,7 @@ of this version and was not repeated in them (Long runs).
 
 | Figure | Value | Measured by |
 |---|---|---|
-| input-to-output latency | 29 cycles, constant through solver commits, confirmations, rollbacks, software commits, retires, bypass, lane map changes, gaps, parity errors, an overrun, freeze and resets | `make test` (`target_latency`, and every testbench checks each frame at 29 cycles) |
+| input-to-output latency | 29 cycles, the model's, constant through solver commits, confirmations, rollbacks, software commits, retires, bypass, lane map changes, gaps, parity errors, an overrun, freeze and resets, against the limit of 32 | `make test` (`target_latency`, and every replay testbench checks each frame at the model's latency) |
 | bit-exactness against the model | every output frame, token, decision, verdict, log entry and snapshot read equal on every scenario | `make test`, `make test-long` |
 | target 1 on the RTL, 100 to 900 MHz: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running | worst interleaving spur −87.06 dBFS over the 52 records (100 MHz, image at 900 MHz), the 800 MHz records −90.39 to −90.76 dBFS, on this version | `make test-long` (`target_spur_a`) |
 | target 1 on the RTL, 1000 MHz to 1.8 GHz, the same way, with 1199, 1200, 1201, 1599, 1600 and 1601 MHz | worst interleaving spur −87.85 dBFS over the 52 records (1800 MHz), at exactly 1600 MHz −89.51 to −89.96 dBFS, on this version | `make test-long` (`target_spur_b`) |
@@ -230,6 +235,13 @@ of this version and was not repeated in them (Long runs).
 | target 4 on the RTL, traffic that excites nearly every code, `DISTINCT_MIN` at reset, plant DNL 0.32 LSB RMS | residual DNL 0.078, 0.085, 0.087 and 0.081 LSB RMS over 96.8%, 94.6%, 93.3% and 96.2% of the codes with at least 64 counts, no sample at a rail or over range | `make test-long` (`target_dnl_triangle`), an earlier run |
 | target 4 on the RTL at W = 14, −13 dBFS multitone | residual DNL 0.061, 0.058, 0.052 and 0.065 LSB RMS | `make test` (`target_dnl_short`) |
 | convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −81.6 dBFS, at 1787 MHz) | `make test` (`target_convergence_short`) |
+| targets 1 and 2 on the model's closed loop with the loop of this version (remainders, step limits 4, 8, 8, re-acquisition, repeated check), the same runs | target 2 met from the first window in every run; worst spur after 16 windows −81.6, −84.7 and −81.2 dBFS on seeds 1 to 3 at (16, 12), −78.4 dBFS at (8, 12) and −75.2 dBFS at (4, 12), table swaps included | `make model-targets` |
+| convergence time on the RTL, W = 12, eight-tone multitone from default coefficients, plant errors within the target ranges, six-tone sweep at every decision point | every spur below −70 dBFS from cycle 16,442 on, against 131,536 (16 periods of the window); worst later sweep −72.2 dBFS | `make test` (`target_convergence_cycles` and its top-level twin) |
+| broadband traffic that never repeats, model's closed loop at W = 16, (16, 12), plant seed 1, `MU_SHIFT_MAX` 4, 8, 8, before the remainders | DOCSIS-like band (−15 dBFS, 108 MHz to 1.794 GHz): below −70 dBFS from window 322, below −73 dBFS from window 552, settled worst −70.33 dBFS over windows 401 to 700; flat band noise (−9 dBFS, 5 MHz to 1.8 GHz): from windows 458 and 674, settled worst −69.94 dBFS; seed 2 with the loop rules of the first round: settled worst −72.99 and −71.62 dBFS over windows 101 to 200 (see Known issues) | `make model-broadband` |
+| commit check on steady broadband traffic, model, W = 16 | metric 212 ± 64 (DOCSIS-like) and 212 ± 63 (flat) per window; 0 and 1 rollbacks in 300 settled windows; the rollback fault never raised | `make model-broadband` |
+| re-acquisition detectors on steady broadband traffic, model, W = 16 | the 2^−4 average of the full-step updates peaks at 5.7 / 156 / 111 (DOCSIS-like) and 9.8 / 149 / 93 (flat) offset, gain and skew units, against restart limits of 0, 512 and 512 | `make model-broadband` |
+| a step of the plant errors after settling, W = 12, restart limits scaled to the window | restart logged, every spur −73.0 dBFS four windows after the step; with the restart off the model reads −53.7 dBFS | `make test` (`restart`, `restart_none` and their top-level twins) |
+| 4-way build with a channel excluded, interferer at 3fs/8, near it, and a tone at fs/8 | gain and skew hold (degraded mode), nothing commits to them, sweeps afterwards −94.4, −92.2 and −89.4 dBFS | `make test` (`interferer_three_eighths_four`, `interferer_near_three_eighths_four`, `eighth_tone_excluded`) |
 | targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M), measured through the coefficients and the tables the loop has committed | target 2 met from the first window in every run; worst spur after 16 windows −81.8, −85.3 and −81.7 dBFS on seeds 1 to 3 at (16, 12), −78.8 dBFS at (8, 12) and −75.3 dBFS at (4, 12), table swaps included | `make model-targets` |
 | table swaps in the (4, 12) build under the closed loop of `make model-targets`, spur sweep of eleven −1 dBFS tones at every decision point | worst −74.8 dBFS over the 165 records after the first 11 (the loop's first windows), table swaps included; the table program before its trend removal failed this test at −62.7 dBFS from window 9 | `make test-long` (`table_swap_tone`), an earlier run |
 | interferers above fs/6 (fs/4, 6.35 GHz, 4800.02 MHz) with one channel stuck, one dead, or two excluded, then an in-band tone, in the 4-, 8- and 16-way builds | nothing commits while an interferer is present; afterwards the worst spur is −95.5, −93.7 and −92.1 dBFS (stuck), −88.4, −86.6 and −90.7 dBFS (dead) and −81.0, −81.3 and −81.1 dBFS (pair) in the 4-, 8- and 16-way builds | `make test` (`interferer_stuck_bands`, `interferer_dead_bands`, `interferer_pair_bands` and their top-level twins) |
@@ -257,6 +269,13 @@ of this version and was not repeated in them (Long runs).
 
 ### Long runs
 
+Every result in this section was measured on the RTL of release 1.0,
+before the loop changes of this version (the new step schedule with its
+remainders, re-acquisition, repeated check and degraded mode), and none has
+been repeated on this RTL. The skew unit's fill sums are proved equal to
+that RTL (`make skew-equivalence`); the coefficient unit's are not, and its
+vectors differ from the first commit with the remainders.
+
 The 64 tests marked long in `dv/tests/tests.toml` run in `make test-long`,
 and so do the 10 tests that `make test` runs at a shortened window, at their
 scenarios' own window under the suffix `_full`. The core-level target runs
@@ -273,7 +292,7 @@ APB. Every run is
 compared bit for bit with the model, and the checks counted are those of the
 testbench. Spurs and DNL are measured on the core-level runs only.
 
-| Test | Builds | What it checks | Result on this RTL | Measured by |
+| Test | Builds | What it checks | Result on the RTL of release 1.0 | Measured by |
 |---|---|---|---|---|
 | `target_spur_a` | (16, 12) | target 1: convergence on the multitone, then −1 dBFS tones from 100 to 900 MHz with 399, 401, 799 and 801 MHz, four periods each, every interleaving spur below −70 dBFS | passed, 14,213,759 checks, worst interleaving spur −87.06 dBFS (100 MHz, image at 900 MHz) | `make test-long` |
 | `top_target_spur_a` | (16, 12) | the scenario above at `sco_top` | passed, 14,216,459 checks | `make test-long` |
@@ -319,6 +338,8 @@ testbench. Spurs and DNL are measured on the core-level runs only.
 | `top_case1_broadband` | (16, 12) | the scenario above at `sco_top` | passed, 3,347,274 checks | `make test-long` |
 | `case1_broadband_spurs` | (16, 12) | target 1 after broadband traffic whose band noise repeats every 2^17 samples (listed known issue) | fails as listed (known issue), bit for bit with the model on both simulators (3,344,574 checks), worst interleaving spur −43.13 dBFS after the last window | `make test-long` |
 | `case1_broadband_line_free` | (16, 12) | target 1 after broadband traffic with no line on k·fs/(2M) (listed known issue) | fails as listed (known issue), bit for bit with the model on both simulators (3,344,578 checks), worst interleaving spur −58.83 dBFS after the last window | `make test-long` |
+| `broadband_docsis` | (16, 12) | 128 windows from reset on the DOCSIS-like band that never repeats, tone sweeps over the last eight (listed known issue) | not run; the model's figures at windows 120 to 128 read −66.1 to −66.6 dBFS | `make test-long` |
+| `broadband_flat` | (16, 12) | the same on flat band noise at −9 dBFS (listed known issue) | not run; the model's figures read −69.5 to −70.6 dBFS | `make test-long` |
 | `case2_tone400` | (16, 12) | a −1 dBFS tone at 400 MHz + 20 Hz for 40 windows excludes nothing, then a dead channel under the multitone is excluded (DR-15, DR-19) | passed in the first round (Measured results), not repeated | `make test-long` |
 | `top_case2_tone400` | (16, 12) | the scenario above at `sco_top` | passed, 8,990,792 checks | `make test-long` |
 | `case3_alias` | (16, 12) | a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence, every interleaving spur below −70 dBFS (DR-16) | passed in the first round (Measured results), not repeated | `make test-long` |
@@ -354,23 +375,35 @@ testbench. Spurs and DNL are measured on the core-level runs only.
 
 Misses, each listed with its best figure after two attempts:
 
-- Target 1 under broadband traffic. After 16 windows at W = 16 of flat band
-  noise with no line on k·fs/(2M), the committed gains and skews are off by
-  up to 0.24% and 0.32 ps and a −1 dBFS tone at 1.8 GHz shows an image at
-  −58.83 dBFS (`case1_broadband_line_free`, on the RTL, bit for bit with the
-  model). The error is estimation noise, not a bias: it
-  falls only as 2^(−W/2) and with the number of windows, and 2^20 cycles of
-  such traffic hold too few samples (`doc/estimators.rst`, "Broadband and
-  repeating traffic", gives the mechanism). Band noise that repeats every
-  2^17 samples with lines on k·fs/M gives −43.13 dBFS (`case1_broadband_spurs`)
-  and −45.99 dBFS (`case4_gaussian_spurs`), both on the RTL,
-  because the loop commits
-  the per-channel bias of the repeated record, which no check on the window
-  sums can tell from a mismatch. The three are long tests listed as known
-  issues. The eight-tone traffic of targets 1 and 2 meets the target (results
-  above). A larger `MU_SHIFT_MAX` lowers the level the step schedule settles
-  at on such traffic, at the cost of a slower response to drift; the reset
-  value was not changed.
+- Target 1 on live broadband traffic (first attempt of the redesigned loop).
+  The specification asks for every interleaving spur below −73 dBFS from
+  window 2048 on at W = 16 (`doc/calibration.rst`, "Broadband traffic and
+  drift"). On the model's closed loop at the reset configuration
+  (`MU_SHIFT_MAX` 4, 8, 8), before the remainders were added, the DOCSIS-like
+  band at −15 dBFS stays below −70 dBFS from window 322 and below −73 dBFS
+  from window 552 on plant seed 1, but its settled worst over windows 401 to
+  700 is −70.33 dBFS (power mean −73.82 dBFS); the flat band noise at −9 dBFS
+  settles at −69.94 dBFS worst (−75.01 mean); on seed 2 the two kinds settle
+  at −72.99 and −71.62 dBFS worst from windows 101 to 200 (`make
+  model-broadband`, its runs of 700 and 200 windows). The settled level falls
+  by about 3 dB for each step of `MU_SHIFT_MAX`, so a gain and skew field of
+  9 is the next attempt; its runs had not finished. Seed 3, the (8, 12) and
+  (4, 12) builds at W = 16, and the RTL run to the stated window count were
+  not run. The new long tests `broadband_docsis` and `broadband_flat` (128
+  windows) are listed as known issues from the model's figures at windows
+  120 to 128 (−66.1 to −66.6 and −69.5 to −70.6 dBFS) and have not run on
+  the RTL. The drift the settled loop tracks is an estimate from its step
+  response, and neither a ramp at the specified rate nor a step with the
+  restart detectors on has been run to its end on the model.
+- Repeating broadband records. Band noise that repeats every 2^17 samples
+  with lines on k·fs/M leaves −43.13 dBFS (`case1_broadband_spurs`) and
+  −45.99 dBFS (`case4_gaussian_spurs`), and band noise that repeats every
+  2^24 samples −58.83 dBFS after 16 windows (`case1_broadband_line_free`),
+  all on the RTL of release 1.0, because the loop commits the per-channel
+  bias of the repeated record, which no check on the window sums can tell
+  from a mismatch (`doc/estimators.rst`, "Broadband and repeating
+  traffic"). They stay long tests listed as known issues and were not run
+  again with the new schedule.
 - Equivalence in `make pnr`. The checker gives no proof for the whole routed
   or synthesized netlist of the reduced build: on the routed netlist it ends
   without an answer (exit 2 after 1,786 s, 8.9 GB) on a control rule, with the
@@ -412,13 +445,6 @@ Misses, each listed with its best figure after two attempts:
   longer runs the row count of the skew passes' compressor tree up to its
   step limit.
 
-- Shadow commit timing against the model. The limiter's extra mean pass over
-  the remainder sums makes its limits take 11M + 206 cycles from the request
-  (`doc/core.rst`, "Software tokens"), where the model still waits 6M + 69.
-  Every scenario with a shadow commit therefore sees its software token later
-  than the model expects, and the eleven tests listed with this reason in the
-  test list fail from that token on.
-
 Calibration limits, each stated in the specification with a test that shows
 it:
 
@@ -431,15 +457,26 @@ it:
   what commits.
 - In the 4-way build with a channel excluded, the three included slots hold
   the same samples for an interferer at exactly 3fs/8 as for a tone at fs/8,
-  so such an interferer, and an in-band tone at exactly fs/8 at a fixed
-  phase, pass every test, and the gain and skew estimates commit errors that
-  leave −38.5 to −46.6 dBFS after the tone has gone
-  (`interferer_three_eighths_four`, `interferer_near_three_eighths_four`,
-  `eighth_tone_excluded`, known issues). With channels 0 and 2 of a 4-way
-  build excluded at mid-scale an interferer alone between about 4.6 and
-  5.2 GHz reads in band. These are errors of the calibration under those
-  conditions, bounded by the plausibility limits; the datapath keeps
-  delivering every frame at its latency, and no sample is lost or misplaced.
+  and a tone at exactly fs/8 at a fixed phase reads as a gain and skew
+  pattern. Gain and skew therefore hold in that build while a channel is
+  excluded or the window left a slot out (degraded mode,
+  `doc/calibration.rst`), and offsets and tables go on. Under the interferer
+  or the tone nothing commits to gain or skew, and the sweeps afterwards read
+  −94.4, −92.2 and −89.4 dBFS (`interferer_three_eighths_four`,
+  `interferer_near_three_eighths_four`, `eighth_tone_excluded`, 4-way RTL,
+  `make test`), where they read −38.5 dBFS before the hold. In degraded mode
+  the loop does not follow a drift of gain or skew. With channels 0 and 2
+  excluded at mid-scale an interferer alone between about 4.6 and 5.2 GHz
+  reads in band. In the 8-way and 16-way builds no single interferer above
+  fs/6 gives the included slots the samples of an in-band tone
+  (`test_alias_excluded`).
+- An in-band tone at exactly fs/(2M) (800 MHz in the 8-way build, 400 MHz in
+  the 16-way build) at −20 dBFS over in-band tones at −18 dBFS passes every
+  gate and commits a gain and skew pattern, with a channel excluded or not.
+  Exploratory model runs, which are not in the test list, read −37.5 and
+  −41.2 dBFS after it with channel 1 excluded and −40.9 and −46.3 dBFS with
+  every channel converting (design review DR-34). This is the limit that
+  `doc/estimators.rst` states for tones on k·fs/(2M).
 - In the 4-way build the fill of an excluded channel reads that channel's
   own output at the taps four places away. With the channel stuck at a rail,
   target traffic below about −19 dBFS RMS (−25 dBFS at half scale) and a
@@ -476,14 +513,25 @@ it:
 Verification and implementation notes:
 
 - The long tests and their results on this RTL are listed under Long runs.
-- Weaknesses of the short target tests: `target_latency` checks every frame
-  at the latency of the RTL package's `DATAPATH_LATENCY`, not against the
-  model's 29 cycles or the limit of 32, so a latency that grew in the package
-  and the RTL together would pass it; no test of `make test` counts the
-  convergence time in cycles against 2^20 (`target_convergence_short` checks
-  the spurs after 16 windows at W = 12, and the cycle counts come from the
-  long runs); `stats_dr1` has no scenario expectation of its own, so its
-  claim that no sum saturates rests on the bit-exact match with the model.
+- Short target tests: `target_latency` and every replay test compare each
+  frame at the model's latency and fail above the specification's 32 cycles
+  (DR-33). `target_convergence_cycles` counts the cycles to convergence at
+  W = 12 against 16 periods of its window (131,536 cycles); it converged at
+  16,442, so only a slowdown of about eight times fails it. `stats_dr1` has
+  no scenario expectation of its own, so its claim that no sum saturates
+  rests on the bit-exact match with the model.
+- The remainders put the residue of each update on the lowest-numbered
+  included channel, which on a residual without noise swings by up to about
+  8 units (10 fs of skew, 61 ppm of gain at M = 16) while the others dither
+  by one (DR-46, an expected failure of the model's tests). A shadow bank
+  whose change does not sum to zero now has its mean spread over the
+  channels instead of the residue landing on the lowest channel alone; a
+  bank that sums to zero is taken as written.
+- The short broadband loop test (`test_broadband_loop`, W = 12) raises the
+  restart limits four times, as the specification tells software to do below
+  W = 16, because noise alone reaches the reset limits at W = 12 (one restart
+  in 64 windows). The restart test (`restart`) passes at −73.0 dBFS four
+  windows after its step, against −70.
 - Some scenario claims have no expectation that the model can check, so a
   change of stimulus that lost them would still write vectors: a table
   program dropped by a freeze, an ownership change or an exclusion
