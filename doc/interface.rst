@@ -112,6 +112,50 @@ A cycle is the clock period ending at a rising edge. A value presented in
 cycle *c* is sampled at the edge that ends cycle *c*, and a register updated
 at that edge shows its new value from cycle *c* + 1.
 
+Port timing
+~~~~~~~~~~~
+
+Every port but ``rst_ni`` is timed against the clock as it arrives at the
+block's registers, which is ``clk_i`` delayed by the insertion delay of the
+block's clock tree. The converter, the stream sink and the APB master must
+launch and capture on that clock. The integrator derives it from the clock
+that drives ``clk_i``, with the same delay, or budgets the difference. The
+constraints take the insertion delay as 450 ps at every corner (the latest
+arrival at the slow corner measured by ``make pnr`` on the reduced build is
+439 to 461 ps), with 50 ps of clock uncertainty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Ports
+     - Reference
+     - Maximum delay
+     - Minimum delay
+   * - ``adc_valid_i``, ``adc_code_i``, ``adc_ovr_i``
+     - register clock
+     - 600 ps
+     - 50 ps
+   * - ``m_axis_tready_i``, ``psel_i``, ``penable_i``, ``pwrite_i``,
+       ``paddr_i``, ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - register clock
+     - 600 ps
+     - 50 ps
+   * - ``m_axis_tvalid_o``, ``m_axis_tdata_o``, ``m_axis_tuser_o``,
+       ``pready_o``, ``prdata_o``, ``pslverr_o``, ``irq_o``
+     - register clock
+     - 600 ps
+     - 50 ps
+   * - ``rst_ni``
+     - none
+     - not timed
+     - not timed
+
+An input delay is the time from the clock edge to the input at the block's
+pin, and an output delay is the time that the receiver needs after the pin
+(its setup for the maximum, and the negative of its hold for the minimum).
+The release of ``rst_ni`` is synchronized inside the block (`Reset`_).
+
 Converter input
 ---------------
 

@@ -6,13 +6,22 @@ set output_max 600
 set output_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# The converter and the stream sink launch and capture with the clock as it arrives at the
+# registers, so the ports are timed against a virtual clock that carries the tree's insertion delay
+# at the slow corner. It is a source latency, because a virtual clock's network latency is dropped
+# once the tree is built. Until then clk carries the same delay as its ideal latency.
+set clock_insertion 450
+create_clock -name clk_io -period $clock_period
+set_clock_latency -source $clock_insertion [get_clocks clk_io]
+set_clock_latency $clock_insertion [get_clocks clk]
+set_clock_uncertainty 50 [get_clocks {clk clk_io}]
 
 set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay -max $input_max -clock clk $inputs
-set_input_delay -min $input_min -clock clk $inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk_io $inputs
+set_input_delay -min $input_min -clock clk_io $inputs
+set_output_delay -max $output_max -clock clk_io [all_outputs]
+set_output_delay -min $output_min -clock clk_io [all_outputs]
 
 # the reset only drives the asynchronous inputs of the two-flop synchronizer,
 # whose release is timed from its own flops
