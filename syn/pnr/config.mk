@@ -8,6 +8,9 @@ export DESIGN_NICKNAME  = sco_top_$(SCO_BUILD_TAG)
 export SYNTH_NETLIST_FILES = $(SCO_NETLIST)
 export SDC_FILE            = $(SCO_ROOT)/syn/constraints.sdc
 
+# the units stay modules of their own through the layout, for the equivalence check
+export OPENROAD_HIERARCHICAL = 1
+
 # macros of the RAM wrapper
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
@@ -36,10 +39,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
-# Hold after global route met by under 1 ps at BC, so repair leaves a margin for the
-# extracted parasitics of the routed wires. On the current RTL 20 ps leaves four endpoints
-# up to 5.4 ps short at BC after detailed route, and 40 ps meets hold but leaves two
-# setup endpoints 28.4 ps short at WC, so the smaller margin stays.
+# hold repair margin for the extracted parasitics of the routed wires
 export HOLD_SLACK_MARGIN = 20
 
 export NUM_CORES ?= 3

@@ -33,3 +33,13 @@ puts $report "signal_nets $signal_nets"
 puts $report "unrouted_nets $unrouted"
 
 close $report
+
+# clock arrival at the registers and the worst paths of each corner
+set paths $::env(REPORTS_DIR)/6_signoff_paths.rpt
+close [open $paths w]
+foreach corner $::env(CORNERS) {
+  report_clock_latency -clock clk -corner $corner >> $paths
+  report_checks -path_delay max -corner $corner -group_path_count 3 -fields {fanout} >> $paths
+  report_checks -path_delay min -corner $corner -group_path_count 3 -fields {fanout} >> $paths
+  report_checks -path_delay min_max -corner $corner -slack_max 0 -group_path_count 1000 -format end >> $paths
+}
