@@ -16,6 +16,8 @@ def main():
     parser.add_argument("--threads", type=int, default=1)
     parser.add_argument("--netlist", default="in/routed.v")
     parser.add_argument("--top", default="sco_top")
+    parser.add_argument("--hints", default="in/stages", help="empty for none")
+    parser.add_argument("--memory", type=int, help="budget of resident memory in GB")
     args = parser.parse_args()
 
     if not args.findings.is_file():
@@ -38,11 +40,14 @@ def main():
         f"golden_x: {'dont_care' if kinds & DONT_CARE_KINDS else 'free'}",
         "coarse_cells: true",
         "clock: ['clk_i']",
-        "hints: ['in/stages']",
         "report_json: 'report.json'",
         f"budget_wall_s: {args.budget}",
         f"threads: {args.threads}",
     ]
+    if args.hints:
+        lines.append(f"hints: ['{args.hints}']")
+    if args.memory:
+        lines.append(f"budget_rss_gb: {args.memory}")
     print("\n".join(lines))
     return 0
 

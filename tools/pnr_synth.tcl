@@ -15,6 +15,13 @@ set_design_rules -same_polarity
 set_dont_use $::env(SCO_DONT_USE)
 set_thread_count $::env(SCO_THREADS)
 
+# Units and the levels above them keep their modules and the ports of the text, so that the
+# equivalence checker can take the netlist unit by unit. Each is built where it stands, with the
+# times of the whole design.
+if { [info exists ::env(SCO_KEEP_MODULES)] && $::env(SCO_KEEP_MODULES) ne "" } {
+  set_keep_hierarchy -in_place {*}$::env(SCO_KEEP_MODULES)
+}
+
 foreach define $::env(SCO_DEFINES) {
   read_rtl -define $define
 }

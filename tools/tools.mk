@@ -32,7 +32,9 @@ synth: | build
 	  echo "endpoints below zero before buffering: $$(grep -c '^Endpoint' build/synth/$(SYNTH_TOP)_negative.txt)"; \
 	  exit $$status
 
-# layout of a reduced build under OpenROAD-flow-scripts, with the router as its OpenROAD
+# layout of a reduced build under OpenROAD-flow-scripts, with the router as its OpenROAD. The
+# router gives the kept modules no new ports (PNR_KEEP_MODULES), so each unit of the routed netlist
+# keeps the ports of its RTL for the equivalence check.
 PNR_LANES ?= 8
 PNR_CHANNELS ?= 4
 PNR_CODE_WIDTH ?= 10
@@ -46,14 +48,14 @@ PNR_HALO = $(shell sed -n "s/^export MACRO_PLACE_HALO *= *//p" syn/pnr/config.mk
 PNR_FLOW = $(CURDIR)/$(PNR_DIR)/flow
 PNR_RESULTS = $(PNR_FLOW)/results/asap7/sco_top_$(PNR_TAG)/base
 PNR_FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-  WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) \
+  WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) PNR_KEEP_MODULES=1 \
   SCO_ROOT=$(CURDIR) SCO_NETLIST=$(CURDIR)/$(PNR_DIR)/synth/sco_top.v SCO_BUILD_TAG=$(PNR_TAG) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 pnr-synth: | build
 	rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
 	SCO_LIBS="$(SYNTH_LIBS)" SCO_DEFINES="$(PNR_DEFINE_LIST)" SCO_FILES="$(SYN_FILES)" SCO_SDC=syn/constraints.sdc \
-	  SCO_DONT_USE="$(subst ',,$(SYNTH_DONT_USE))" SCO_THREADS=$(PNR_THREADS) \
+	  SCO_DONT_USE="$(subst ',,$(SYNTH_DONT_USE))" SCO_THREADS=$(PNR_THREADS) SCO_KEEP_MODULES="$(PNR_HIER_MODULES)" \
 	  $(PNR_TIME) -o $(PNR_DIR)/synth/resources.txt gatesyn tools/pnr_synth.tcl sco_top $(PNR_DIR)/synth/sco_top.v \
 	  $(PNR_DIR)/synth/stages $(PNR_DIR)/synth/cells.txt > $(PNR_DIR)/synth/synth.log 2>&1; status=$$?; \
 	  grep -E "ERROR|FLOW-04[0-9]|PROOF-001" $(PNR_DIR)/synth/synth.log; cat $(PNR_DIR)/synth/resources.txt; exit $$status
@@ -72,55 +74,34 @@ pnr-report:
 	  --lef $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef | tee $(PNR_DIR)/signoff.txt; \
 	  exit $${PIPESTATUS[0]}
 
-# equivalence of the synthesized and the routed netlist to the RTL, macros compared at their pins;
-# only exit 0 passes, and each job runs even after a failed one
+# equivalence unit by unit: each unit against its RTL, then sco_datapath, sco_core and sco_top with
+# the units below them as black boxes. Only exit 0 passes, and every proof runs after a failed one.
 PNR_EQ = $(PNR_DIR)/eq
-PNR_EQ_BUDGET ?= 7200
-PNR_EQ_NETLISTS ?= synthesized routed
+PNR_EQ_BUDGET ?= 1800
+PNR_EQ_MEMORY ?= 7
+PNR_EQ_NETLISTS ?= routed
+PNR_EQ_ONLY ?=
 PNR_EQ_SOURCE_synthesized = $(PNR_DIR)/synth/sco_top.v
 PNR_EQ_SOURCE_routed = $(PNR_RESULTS)/6_final.v
+PNR_EQ_UNITS = sco_rst_sync sco_egress sco_ogain sco_ingress sco_period sco_tloop sco_regs sco_health \
+  sco_hist sco_lutpool sco_coef sco_solver sco_stats sco_skew
+PNR_EQ_LEVELS = sco_datapath=sco_ingress,sco_lutpool,sco_ogain,sco_skew,sco_egress \
+  sco_core=sco_datapath,sco_period,sco_stats,sco_hist,sco_solver,sco_coef,sco_tloop,sco_health \
+  sco_top=sco_rst_sync,sco_core,sco_regs
+PNR_HIER_MODULES = $(PNR_EQ_UNITS) sco_datapath sco_core
 
 pnr-equivalence:
-	rm -rf $(PNR_EQ)/ref && mkdir -p $(PNR_EQ)/ref
-	gatesyn ref --top sco_top $(addprefix --lib ,$(SYNTH_LIBS)) --findings $(PNR_EQ)/ref/findings.txt \
-	  -o $(PNR_EQ)/ref/ref.v +incdir+rtl $(PNR_DEFINES) $(SYN_FILES) > $(PNR_EQ)/ref.log 2>&1
-	@failed=0; for netlist in $(PNR_EQ_NETLISTS); do \
-	  dir=$(PNR_EQ)/$$netlist; rm -rf $$dir && mkdir -p $$dir/in; \
-	  case $$netlist in synthesized) source=$(PNR_EQ_SOURCE_synthesized);; *) source=$(PNR_EQ_SOURCE_routed);; esac; \
-	  cp $(PNR_EQ)/ref/ref.v $(PNR_EQ)/ref/ref.v.boxes $(PNR_EQ)/ref/findings.txt $$dir/in/ \
-	    && cp -r $(PNR_DIR)/synth/stages $$dir/in/stages && cp $$source $$dir/in/$$netlist.v \
-	    && python3 tools/eqcheck_job.py --findings $$dir/in/findings.txt --budget $(PNR_EQ_BUDGET) \
-	      --threads $(PNR_THREADS) --netlist in/$$netlist.v $(addprefix --lib ,$(SYNTH_LIBS)) > $$dir/job.yaml \
-	    || { echo "FAIL equivalence $$netlist: no job"; failed=1; continue; }; \
-	  ( cd $$dir && $(PNR_TIME) -o ../$$netlist.time eqcheck --config job.yaml > ../$$netlist.log 2>&1 ); \
-	  status=$$?; \
-	  if [ $$status -eq 0 ]; then echo "PASS equivalence $$netlist ($$(cat $(PNR_EQ)/$$netlist.time))"; \
-	  else echo "FAIL equivalence $$netlist: exit $$status ($$(tail -1 $(PNR_EQ)/$$netlist.time))"; \
-	    grep -m2 "Verdict" $(PNR_EQ)/$$netlist.log; failed=1; fi; \
-	done; exit $$failed
+	mkdir -p $(PNR_EQ)
+	$(PNR_TIME) -o $(PNR_EQ)/resources.txt python3 tools/pnr_equivalence.py --out $(PNR_EQ) \
+	  $(foreach netlist,$(PNR_EQ_NETLISTS),--netlist $(netlist)=$(PNR_EQ_SOURCE_$(netlist))) \
+	  $(addprefix --unit ,$(PNR_EQ_UNITS)) $(addprefix --level ,$(PNR_EQ_LEVELS)) --only "$(PNR_EQ_ONLY)" \
+	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --define ,$(PNR_DEFINE_LIST)) \
+	  --budget $(PNR_EQ_BUDGET) --memory $(PNR_EQ_MEMORY) --threads $(PNR_THREADS) $(SYN_FILES)
 
-# each unit of the laid-out build synthesized and checked on its own, to find the one that holds
-# up the check of the whole; outside make pnr
-PNR_UNITS ?= sco_datapath sco_period sco_stats sco_hist sco_solver sco_coef sco_tloop sco_health sco_regs
-PNR_UNIT_BUDGET ?= 1800
-
-pnr-units: | build
-	@failed=0; for unit in $(PNR_UNITS); do \
-	  dir=$(PNR_DIR)/units/$$unit; rm -rf $$dir && mkdir -p $$dir/eq/in; \
-	  SCO_LIBS="$(SYNTH_LIBS)" SCO_DEFINES="$(PNR_DEFINE_LIST)" SCO_FILES="$(SYN_FILES)" SCO_SDC=syn/constraints.sdc \
-	    SCO_DONT_USE="$(subst ',,$(SYNTH_DONT_USE))" SCO_THREADS=$(PNR_THREADS) \
-	    gatesyn tools/pnr_synth.tcl $$unit $$dir/eq/in/synthesized.v $$dir/eq/in/stages $$dir/cells.txt \
-	    > $$dir/synth.log 2>&1 \
-	  && gatesyn ref --top $$unit $(addprefix --lib ,$(SYNTH_LIBS)) --findings $$dir/eq/in/findings.txt \
-	    -o $$dir/eq/in/ref.v +incdir+rtl $(PNR_DEFINES) $(SYN_FILES) > $$dir/ref.log 2>&1 \
-	  && python3 tools/eqcheck_job.py --findings $$dir/eq/in/findings.txt --budget $(PNR_UNIT_BUDGET) --top $$unit \
-	    --threads $(PNR_THREADS) --netlist in/synthesized.v $(addprefix --lib ,$(SYNTH_LIBS)) > $$dir/eq/job.yaml \
-	  || { echo "FAIL unit $$unit: not synthesized"; failed=1; continue; }; \
-	  ( cd $$dir/eq && $(PNR_TIME) -o ../eq.time eqcheck --config job.yaml > ../eq.log 2>&1 ); status=$$?; \
-	  cells=$$(sed -n 's/^ *\([0-9]*\) .* cells$$/\1/p' $$dir/cells.txt); \
-	  if [ $$status -eq 0 ]; then echo "PASS unit $$unit, $$cells cells ($$(cat $$dir/eq.time))"; \
-	  else echo "FAIL unit $$unit, $$cells cells: exit $$status ($$(tail -1 $$dir/eq.time))"; failed=1; fi; \
-	done; exit $$failed
+# the same proofs on the synthesized netlist, with no layout; outside make pnr
+pnr-units:
+	$(MAKE) pnr-synth
+	$(MAKE) pnr-equivalence PNR_EQ_NETLISTS=synthesized
 
 # the synthesized netlist of the laid-out build in one top-level test, from X
 PNR_GATES = $(PNR_DIR)/gates

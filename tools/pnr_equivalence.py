@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+"""Proves each unit of a hierarchical netlist against its RTL, and each level above them with its
+units as black boxes; exits 1 unless every proof ends with exit 0."""
+import argparse
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+TOOLS = pathlib.Path(__file__).resolve().parent
+CUT = TOOLS.parent / "syn" / "pnr" / "cut_netlist.py"
+
+
+def run(command, log, cwd=None):
+    with open(log, "w") as handle:
+        return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd).returncode
+
+
+def link_tree(source, target):
+    """Hard links, because the checker refuses a path through a symbolic link."""
+    for path in source.rglob("*"):
+        destination = target / path.relative_to(source)
+        if path.is_dir():
+            destination.mkdir(parents=True, exist_ok=True)
+        else:
+            destination.parent.mkdir(parents=True, exist_ok=True)
+            try:
+                os.link(path, destination)
+            except OSError:
+                shutil.copy2(path, destination)
+
+
+def reference(module, boxes, args, folder):
+    folder.mkdir(parents=True, exist_ok=True)
+    command = ["gatesyn", "ref", "--top", module, "--findings", str(folder / "findings.txt"),
+               "-o", str(folder / "ref.v"), "+incdir+rtl"]
+    for lib in args.lib:
+        command += ["--lib", lib]
+    for box in boxes:
+        command += ["--blackbox", box]
+    command += [f"+define+{define}" for define in args.define] + args.files
+    status = run(command, folder / "ref.log")
+    boxes_file = folder / "ref.v.boxes"
+    if status == 0 and not boxes_file.exists():
+        boxes_file.write_text("")
+    return status
+
+
+def prove(module, boxes, netlist, source, args, ref_folder):
+    folder = args.out / netlist / module
+    shutil.rmtree(folder, ignore_errors=True)
+    inputs = folder / "in"
+    inputs.mkdir(parents=True)
+    for name in ("ref.v", "ref.v.boxes", "findings.txt"):
+        shutil.copy2(ref_folder / name, inputs / name)
+
+    cut = [sys.executable, str(CUT), str(source), "--top", module, "-o", str(inputs / "netlist.v")]
+    for box in boxes:
+        cut += ["--box", box]
+    if run(cut, folder / "cut.log"):
+        return "no netlist", (folder / "cut.log").read_text().strip()
+
+    job = [sys.executable, str(TOOLS / "eqcheck_job.py"), "--findings", str(inputs / "findings.txt"),
+           "--top", module, "--netlist", "in/netlist.v", "--budget", str(args.budget),
+           "--threads", str(args.threads), "--memory", str(args.memory)]
+    job += [f"--lib={lib}" for lib in args.lib]
+    if args.hints:
+        link_tree(args.hints, inputs / "stages")
+        job += ["--hints", "in/stages"]
+    else:
+        job += ["--hints", ""]
+    with open(folder / "job.yaml", "w") as handle:
+        if subprocess.run(job, stdout=handle).returncode:
+            return "no job", ""
+
+    start = time.time()
+    status = run(["/usr/bin/time", "-f", "%M", "-o", "peak_kb", "eqcheck", "--config", "job.yaml"],
+                 folder / "eq.log", cwd=folder)
+    wall = time.time() - start
+    peak = (folder / "peak_kb").read_text().split()[-1] if (folder / "peak_kb").exists() else "?"
+    verdict = ""
+    for line in (folder / "eq.log").read_text(errors="replace").splitlines():
+        if "Verdict:" in line:
+            verdict = line.split("Verdict:", 1)[1].strip()
+    memory = f"{int(peak) / 1048576:.1f} GB" if peak.isdigit() else "peak unknown"
+    return status, f"{wall:.0f} s, {memory}; {verdict[:300]}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True, type=pathlib.Path)
+    parser.add_argument("--netlist", action="append", required=True, help="NAME=FILE")
+    parser.add_argument("--unit", action="append", default=[])
+    parser.add_argument("--level", action="append", default=[], help="MODULE=BOX,BOX..")
+    parser.add_argument("--only", default="", help="modules to prove, all if empty")
+    parser.add_argument("--lib", action="append", required=True)
+    parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--hints", type=pathlib.Path)
+    parser.add_argument("--budget", type=int, default=1800)
+    parser.add_argument("--memory", type=int, default=7)
+    parser.add_argument("--threads", type=int, default=1)
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+    args.out = args.out.resolve()
+    args.hints = args.hints.resolve() if args.hints else None
+
+    plan = [(unit, []) for unit in args.unit]
+    for level in args.level:
+        module, _, boxes = level.partition("=")
+        plan.append((module, [box for box in boxes.split(",") if box]))
+    only = set(args.only.split())
+    if only:
+        plan = [entry for entry in plan if entry[0] in only]
+    netlists = []
+    for entry in args.netlist:
+        name, _, path = entry.partition("=")
+        netlists.append((name, pathlib.Path(path).resolve()))
+
+    failed = 0
+    summary = []
+    for module, boxes in plan:
+        ref_folder = args.out / "ref" / module
+        shutil.rmtree(ref_folder, ignore_errors=True)
+        if reference(module, boxes, args, ref_folder):
+            for name, _ in netlists:
+                summary.append(f"FAIL equivalence {name} {module}: no reference")
+            failed += len(netlists)
+            print(summary[-1], flush=True)
+            continue
+        for name, source in netlists:
+            status, detail = prove(module, boxes, name, source, args, ref_folder)
+            boxed = f" ({len(boxes)} units as boxes)" if boxes else ""
+            if status == 0:
+                line = f"PASS equivalence {name} {module}{boxed}: {detail}"
+            else:
+                line = f"FAIL equivalence {name} {module}{boxed}: exit {status}, {detail}"
+                failed += 1
+            summary.append(line)
+            print(line, flush=True)
+
+    (args.out / "summary.txt").write_text("\n".join(summary) + "\n")
+    total = len(summary)
+    print(f"{total - failed} proved, {failed} not proved")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
