@@ -107,10 +107,13 @@ package sco_skew_pkg;
   endfunction
 
   // 3:2 compressor tree
-  function automatic int unsigned tree_rows(int unsigned rows, int unsigned level);
+  // The level is signed because slang also evaluates the branch not taken at
+  // level 0, where an unsigned level - 1 runs the loop up to slang's step
+  // limit and costs about a second of elaboration per lane.
+  function automatic int unsigned tree_rows(int unsigned rows, int level);
     int unsigned count;
     count = rows;
-    for (int unsigned index = 0; index < level; index++) begin
+    for (int index = 0; index < level; index++) begin
       count = 2 * (count / 3) + count % 3;
     end
     return count;
@@ -206,6 +209,25 @@ package sco_skew_pkg;
 
   function automatic range_t result_range(range_t data);
     return subtract_range(SAMPLE_RANGE, corr_range(data));
+  endfunction
+
+  // Bound of a fill sum over data of the given width. Each pair of
+  // neighbors spans [-2^width, 2^width - 2] whatever the data range, so the
+  // bound holds for every input word.
+  function automatic range_t fill_range(int unsigned width);
+    range_t pair;
+    range_t sum;
+    range_t weight;
+    range_t term;
+    pair = '{lo: -(longint'(1) <<< width), hi: (longint'(1) <<< width) - 2};
+    sum  = '{lo: 0, hi: 0};
+    for (int unsigned tap = 0; tap < FILL_TAPS; tap++) begin
+      weight = '{lo: longint'(FILL_WEIGHT[tap]), hi: longint'(FILL_WEIGHT[tap])};
+      term   = multiply_range(pair, weight);
+      sum.lo += term.lo;
+      sum.hi += term.hi;
+    end
+    return offset_range(sum, longint'(1) <<< (FILL_SHIFT - 1));
   endfunction
 
   // the second pass differentiates the output of the first
