@@ -141,7 +141,8 @@ def main():
             summary.append(line)
             print(line, flush=True)
 
-    (args.out / "summary.txt").write_text("\n".join(summary) + "\n")
+    names = "_".join(name for name, _ in netlists)
+    (args.out / f"summary_{names}.txt").write_text("\n".join(summary) + "\n")
     total = len(summary)
     print(f"{total - failed} proved, {failed} not proved")
     return 1 if failed else 0

@@ -72,8 +72,12 @@ def step_resources(logs):
     return steps
 
 
-def netlist_ports(netlist):
-    body = text(netlist)
+def netlist_ports(netlist, top):
+    """Port bits of the top module alone, since the netlist keeps the units as modules."""
+    match = re.search(rf"^module\s+{re.escape(top)}\s*\((.*?)^endmodule", text(netlist), re.M | re.S)
+    if not match:
+        raise Unread(f"{netlist}: no module {top}")
+    body = match.group(1)
     ports = {}
     for direction, width, names in re.findall(
             r"^\s*(input|output)\s+(?:wire\s+)?(\[\d+:\d+\])?\s*([^;]+);", body, re.M):
@@ -154,6 +158,8 @@ def macro_gaps(deffile, sizes, halo):
 
 def cell_counts(stat):
     body = text(stat)
+    # the whole design follows the modules of a hierarchical netlist
+    body = body.split("=== design hierarchy ===")[-1]
     total = re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", body, re.M)
     if not total:
         raise Unread(f"{stat}: no cell total")
@@ -169,6 +175,7 @@ def main():
     parser.add_argument("--stat", required=True, type=pathlib.Path, help="cell list of synthesis")
     parser.add_argument("--corners", default="WC BC")
     parser.add_argument("--clock-ports", default="clk_i")
+    parser.add_argument("--top", default="sco_top")
     parser.add_argument("--halo", default="2 2")
     parser.add_argument("--lef", action="append", default=[], type=pathlib.Path)
     args = parser.parse_args()
@@ -212,7 +219,7 @@ def main():
         if violations:
             failures.append(f"{violations} router DRC violations")
 
-        ports = netlist_ports(results / "6_final.v")
+        ports = netlist_ports(results / "6_final.v", args.top)
         missing = port_delays(results / "6_final.sdc", ports, set(args.clock_ports.split()))
         print(f"ports: {len(ports)} bits, {len(missing)} without a minimum and a maximum delay")
         if missing:

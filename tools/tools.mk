@@ -32,9 +32,8 @@ synth: | build
 	  echo "endpoints below zero before buffering: $$(grep -c '^Endpoint' build/synth/$(SYNTH_TOP)_negative.txt)"; \
 	  exit $$status
 
-# layout of a reduced build under OpenROAD-flow-scripts, with the router as its OpenROAD. The
-# router gives the kept modules no new ports (PNR_KEEP_MODULES), so each unit of the routed netlist
-# keeps the ports of its RTL for the equivalence check.
+# layout of a reduced build under OpenROAD-flow-scripts, with the router as its OpenROAD and a hook
+# before the floorplan that keeps the ports of every module
 PNR_LANES ?= 8
 PNR_CHANNELS ?= 4
 PNR_CODE_WIDTH ?= 10
@@ -48,7 +47,8 @@ PNR_HALO = $(shell sed -n "s/^export MACRO_PLACE_HALO *= *//p" syn/pnr/config.mk
 PNR_FLOW = $(CURDIR)/$(PNR_DIR)/flow
 PNR_RESULTS = $(PNR_FLOW)/results/asap7/sco_top_$(PNR_TAG)/base
 PNR_FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-  WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) PNR_KEEP_MODULES=1 \
+  WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) \
+  PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl \
   SCO_ROOT=$(CURDIR) SCO_NETLIST=$(CURDIR)/$(PNR_DIR)/synth/sco_top.v SCO_BUILD_TAG=$(PNR_TAG) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
@@ -92,7 +92,7 @@ PNR_HIER_MODULES = $(PNR_EQ_UNITS) sco_datapath sco_core
 
 pnr-equivalence:
 	mkdir -p $(PNR_EQ)
-	$(PNR_TIME) -o $(PNR_EQ)/resources.txt python3 tools/pnr_equivalence.py --out $(PNR_EQ) \
+	$(PNR_TIME) -o $(PNR_EQ)/resources_$(subst $(eval) ,_,$(PNR_EQ_NETLISTS)).txt python3 tools/pnr_equivalence.py --out $(PNR_EQ) \
 	  $(foreach netlist,$(PNR_EQ_NETLISTS),--netlist $(netlist)=$(PNR_EQ_SOURCE_$(netlist))) \
 	  $(addprefix --unit ,$(PNR_EQ_UNITS)) $(addprefix --level ,$(PNR_EQ_LEVELS)) --only "$(PNR_EQ_ONLY)" \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --define ,$(PNR_DEFINE_LIST)) \
