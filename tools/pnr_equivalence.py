@@ -2,6 +2,7 @@
 """Proves each unit of a hierarchical netlist against its RTL, and each level above them with its
 units as black boxes; exits 1 unless every proof ends with exit 0."""
 import argparse
+import json
 import os
 import pathlib
 import re
@@ -85,6 +86,12 @@ def prove(module, boxes, netlist, source, args, ref_folder):
     for line in (folder / "eq.log").read_text(errors="replace").splitlines():
         if "Verdict:" in line:
             verdict = line.split("Verdict:", 1)[1].strip()
+    # the checker's own peak covers the processes that it starts
+    try:
+        peak_mb = json.loads((folder / "report.json").read_text())["resources"]["peak_rss_mb"]
+        peak = str(int(peak_mb) * 1024)
+    except (OSError, ValueError, KeyError, TypeError):
+        pass
     memory = f"{int(peak) / 1048576:.1f} GB" if peak.isdigit() else "peak unknown"
     return status, f"{wall:.0f} s, {memory}; {verdict[:300]}"
 
@@ -96,6 +103,7 @@ def main():
     parser.add_argument("--unit", action="append", default=[])
     parser.add_argument("--level", action="append", default=[], help="MODULE=BOX,BOX..")
     parser.add_argument("--only", default="", help="modules to prove, all if empty")
+    parser.add_argument("--last", default="", help="modules proved after all others, in this order")
     parser.add_argument("--lib", action="append", required=True)
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--hints", type=pathlib.Path)
@@ -111,6 +119,10 @@ def main():
     for level in args.level:
         module, _, boxes = level.partition("=")
         plan.append((module, [box for box in boxes.split(",") if box]))
+    # the largest proofs last, so that a long one holds up no other
+    last = args.last.split()
+    plan = [entry for entry in plan if entry[0] not in last] + \
+        [entry for name in last for entry in plan if entry[0] == name]
     only = set(args.only.split())
     if only:
         plan = [entry for entry in plan if entry[0] in only]

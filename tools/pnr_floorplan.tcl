@@ -2,3 +2,5 @@
 # of its RTL for the equivalence check. The setting is stored in the design for the later steps.
 set_opt_config -keep_module_ports 1
 report_opt_config
+
+source [file dirname [info script]]/../syn/pnr/keep_port_drivers.tcl

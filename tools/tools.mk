@@ -63,6 +63,7 @@ pnr-synth: | build
 pnr-layout:
 	rm -rf $(PNR_FLOW) && mkdir -p $(PNR_RESULTS)
 	cp -p $(PNR_DIR)/synth/sco_top.v $(PNR_RESULTS)/1_2_yosys.v
+	python3 syn/pnr/port_drivers.py $(PNR_DIR)/synth/sco_top.v --top sco_top -o $(PNR_RESULTS)/port_drivers.txt
 	cp -p syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	$(PNR_FLOW_MAKE) > $(PNR_DIR)/flow.log 2>&1; status=$$?; tail -20 $(PNR_DIR)/flow.log; exit $$status
 
@@ -88,13 +89,14 @@ PNR_EQ_UNITS = sco_rst_sync sco_egress sco_ogain sco_ingress sco_period sco_tloo
 PNR_EQ_LEVELS = sco_datapath=sco_ingress,sco_lutpool,sco_ogain,sco_skew,sco_egress \
   sco_core=sco_datapath,sco_period,sco_stats,sco_hist,sco_solver,sco_coef,sco_tloop,sco_health \
   sco_top=sco_rst_sync,sco_core,sco_regs
+PNR_EQ_LAST = sco_solver sco_stats sco_skew
 PNR_HIER_MODULES = $(PNR_EQ_UNITS) sco_datapath sco_core
 
 pnr-equivalence:
 	mkdir -p $(PNR_EQ)
 	$(PNR_TIME) -o $(PNR_EQ)/resources_$(subst $(eval) ,_,$(PNR_EQ_NETLISTS)).txt python3 tools/pnr_equivalence.py --out $(PNR_EQ) \
 	  $(foreach netlist,$(PNR_EQ_NETLISTS),--netlist $(netlist)=$(PNR_EQ_SOURCE_$(netlist))) \
-	  $(addprefix --unit ,$(PNR_EQ_UNITS)) $(addprefix --level ,$(PNR_EQ_LEVELS)) --only "$(PNR_EQ_ONLY)" \
+	  $(addprefix --unit ,$(PNR_EQ_UNITS)) $(addprefix --level ,$(PNR_EQ_LEVELS)) --only "$(PNR_EQ_ONLY)" --last "$(PNR_EQ_LAST)" \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --define ,$(PNR_DEFINE_LIST)) \
 	  --budget $(PNR_EQ_BUDGET) --memory $(PNR_EQ_MEMORY) --threads $(PNR_THREADS) $(SYN_FILES)
 
