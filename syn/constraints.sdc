@@ -10,9 +10,9 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 # The converter and the stream sink launch and capture with the clock as it arrives at the
 # registers, so the ports are timed against virtual clocks that carry the clock tree's insertion
 # delay as source latency, because a virtual clock's network latency is dropped once the tree is
-# built. Inputs take the latest arrival at the slow corner and outputs the earliest at the fast
-# corner, so that neither side needs hold buffers at a corner where the tree is shorter or longer.
-# Until the tree is built clk carries the latest arrival as its ideal latency.
+# built. Inputs take an edge near the latest arrival at the slow corner and outputs one below the
+# earliest at the fast corner, so that neither side needs hold buffers where the tree is shorter or
+# longer. Until the tree is built clk carries the latest arrival as its ideal latency.
 set tree_latest 500
 set tree_earliest 150
 create_clock -name clk_in -period $clock_period

@@ -26,11 +26,78 @@ def children(body, defined):
     return {match.group(1).strip() for match in INSTANCE.finditer(inner)} & defined
 
 
+CONNECTION = re.compile(r"\.(\w+)\s*\(\s*(\{[^{}]*\}|[^(){}]*?)\s*\)", re.S)
+BOX_INSTANCE = r"^\s*{kind}\s+(\\\S+\s|[A-Za-z_][\w$\[\]\.]*)\s*\((.*?)\);"
+OUTPUT_PINS = {"Y", "Q", "QN", "H", "L", "CON", "SN"}
+
+
+def nets_of(expression):
+    expression = expression.strip()
+    if expression.startswith("{"):
+        expression = expression[1:-1]
+    return [net.strip() for net in expression.split(",")]
+
+
+def connections(body, kind):
+    """Port to net list of each instance of kind in a module body."""
+    found = {}
+    for match in re.finditer(BOX_INSTANCE.format(kind=re.escape(kind)), body, re.M | re.S):
+        found[match.group(1).strip()] = {port: nets_of(nets) for port, nets in CONNECTION.findall(match.group(2))}
+    return found
+
+
+def output_ports(module_text):
+    return {name.strip() for names in re.findall(r"^\s*output\s+(?:wire\s+)?(?:\[[^]]*\]\s*)?([^;]+);",
+                                               module_text, re.M) for name in names.split(",")}
+
+
+def restore(body, reference, boxes):
+    """Connects again the box outputs that the layout left open (_NC nets) where the same bit of the
+    reference netlist drove a net that is now without a driver. Such a net reaches only box inputs
+    that the box does not read, which the proof of the box shows."""
+    driven = set()
+    for pin, net in re.findall(r"\.(\w+)\s*\(\s*([^(){},]+?)\s*\)", body):
+        if pin in OUTPUT_PINS:
+            driven.add(net)
+    for kind, outputs in boxes.items():
+        for ports in connections(body, kind).values():
+            for port, nets in ports.items():
+                if port in outputs:
+                    driven |= {net for net in nets if not net.startswith("_NC")}
+    restored = []
+    for kind, outputs in boxes.items():
+        ours = connections(body, kind)
+        theirs = connections(reference, kind)
+        for instance, ports in ours.items():
+            for port, nets in ports.items():
+                if port not in outputs:
+                    continue
+                old = theirs.get(instance, {}).get(port)
+                if not old or len(old) != len(nets):
+                    continue
+                for index, (net, was) in enumerate(zip(nets, old)):
+                    if net == was or was in driven or not re.search(rf"(?<![\w$]){re.escape(was)}(?![\w$])", body):
+                        continue
+                    if net.startswith("_NC"):
+                        body = re.sub(rf"^(?!\s*wire\b)(.*?)(?<![\w$]){re.escape(net)}(?![\w$])",
+                                      lambda match: match.group(1) + was, body, count=1, flags=re.M)
+                    else:
+                        # the box output now drives a buffer, and the stub that went on to unread box
+                        # inputs is left without a driver
+                        body = re.sub(rf"^(?!\s*wire\b)(.*?)(?<![\w$]){re.escape(was)}(?![\w$])",
+                                      lambda match: match.group(1) + net, body, flags=re.M)
+                    driven.add(was)
+                    restored.append(f"{instance}.{port}[{len(nets) - 1 - index}] to {was}")
+    return body, restored
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("netlist", type=pathlib.Path)
     parser.add_argument("--top", required=True)
     parser.add_argument("--box", action="append", default=[], help="a module written as a box, not copied")
+    parser.add_argument("--restore-from", type=pathlib.Path,
+                        help="a netlist of the same modules before layout, to connect open box outputs again")
     parser.add_argument("-o", "--output", required=True, type=pathlib.Path)
     args = parser.parse_args()
 
@@ -62,8 +129,19 @@ def main():
         print(f"{args.top} holds no instance of {', '.join(unused)}", file=sys.stderr)
         return 1
 
+    restored = []
+    if args.restore_from and args.box:
+        reference = modules(args.restore_from.read_text())
+        for name in kept:
+            if name in reference:
+                boxes = {box: output_ports(found[box]) for box in args.box}
+                found[name], more = restore(found[name], reference[name], boxes)
+                restored += [f"{name}: {line}" for line in more]
+
     args.output.write_text("".join(found[name] for name in reversed(kept)))
-    print(f"{args.top}: {len(kept)} modules, {len(args.box)} boxes")
+    print(f"{args.top}: {len(kept)} modules, {len(args.box)} boxes, {len(restored)} box outputs connected again")
+    for line in restored:
+        print(f"  {line}")
     return 0
 
 

@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Lists the cells that drive an output port of a module below the top of a hierarchical netlist,
-by their hierarchical names, one a line."""
+"""Lists the cells of a hierarchical netlist that drive an output port of their module or an input
+of a module below it, by their hierarchical names, one a line."""
 import argparse
 import pathlib
 import re
 import sys
 
+INPUT = re.compile(r"^\s*input\s+(?:wire\s+)?(?:\[\d+:\d+\]\s*)?([^;]+);", re.M)
 MODULE = re.compile(r"^module\s+([A-Za-z_][\w$]*)\s*\((.*?)^endmodule", re.M | re.S)
 OUTPUT = re.compile(r"^\s*output\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.M)
 INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$\[\]\.]*)\s*\((.*?)\);", re.M | re.S)
@@ -17,6 +18,13 @@ OUTPUT_PINS = {"Y", "Q", "QN", "H", "L", "CON", "SN"}
 
 def plain(name):
     return name[1:].strip() if name.startswith("\\") else name.strip()
+
+
+def nets_of(expression):
+    expression = expression.strip()
+    if expression.startswith("{"):
+        expression = expression[1:-1]
+    return {plain(net) for net in expression.split(",") if net.strip()}
 
 
 def main():
@@ -32,9 +40,12 @@ def main():
         return 1
 
     # output port bits and cells of each module, instances of modules apart
+    inputs = {module: {plain(name) for names in INPUT.findall(body) for name in names.split(",")}
+              for module, body in bodies.items()}
     outputs = {}
     cells = {}
     children = {}
+    child_inputs = {}
     for module, body in bodies.items():
         bits = set()
         for high, low, names in OUTPUT.findall(body):
@@ -48,12 +59,16 @@ def main():
         outputs[module] = bits
         cells[module] = []
         children[module] = []
+        child_inputs[module] = set()
         for kind, instance, pins in INSTANCE.findall(body):
             kind, instance = plain(kind), plain(instance)
             if kind in ("module", "input", "output", "wire"):
                 continue
             if kind in bodies:
                 children[module].append((kind, instance))
+                for port, nets in re.findall(r"\.(\w+)\s*\(\s*(\{[^{}]*\}|[^(){}]*?)\s*\)", pins, re.S):
+                    if port in inputs[kind]:
+                        child_inputs[module] |= nets_of(nets)
             else:
                 cells[module].append((instance, CONNECTION.findall(pins)))
 
@@ -68,14 +83,13 @@ def main():
 
     drivers = []
     for module, path in paths.items():
-        if module == args.top:
-            continue
         for instance, connections in cells[module]:
-            if any(pin in OUTPUT_PINS and plain(net) in outputs[module] for pin, net in connections):
+            ends = outputs[module] | child_inputs[module]
+            if any(pin in OUTPUT_PINS and plain(net) in ends for pin, net in connections):
                 drivers.append(path + instance)
 
     args.output.write_text("".join(f"{name}\n" for name in drivers))
-    print(f"{len(drivers)} cells drive the output ports of {len(paths) - 1} modules")
+    print(f"{len(drivers)} cells drive the ports of {len(paths) - 1} modules")
     return 0
 
 
