@@ -61,6 +61,8 @@ def prove(module, boxes, netlist, source, args, ref_folder):
     cut = [sys.executable, str(CUT), str(source), "--top", module, "-o", str(inputs / "netlist.v")]
     for box in boxes:
         cut += ["--box", box]
+    if boxes and args.before and args.before != source:
+        cut += ["--restore-from", str(args.before)]
     if run(cut, folder / "cut.log"):
         return "no netlist", (folder / "cut.log").read_text().strip()
 
@@ -86,14 +88,20 @@ def prove(module, boxes, netlist, source, args, ref_folder):
     for line in (folder / "eq.log").read_text(errors="replace").splitlines():
         if "Verdict:" in line:
             verdict = line.split("Verdict:", 1)[1].strip()
-    # the checker's own peak covers the processes that it starts
+    # the checker's own peak covers the processes that it starts, and a point of one design with
+    # no partner in the other is named even where the proof passes
+    unmatched = ""
     try:
-        peak_mb = json.loads((folder / "report.json").read_text())["resources"]["peak_rss_mb"]
-        peak = str(int(peak_mb) * 1024)
-    except (OSError, ValueError, KeyError, TypeError):
+        report = json.loads((folder / "report.json").read_text())
+        peak = str(int(report["resources"]["peak_rss_mb"]) * 1024)
+        one_sided = [design["free_variables"]["one_sided"] + design["compare_points"]["one_sided"]
+                     for design in report["designs"]]
+        if any(one_sided):
+            unmatched = f", points without a partner: {one_sided[0]} in the RTL, {one_sided[1]} in the netlist"
+    except (OSError, ValueError, KeyError, TypeError, IndexError):
         pass
     memory = f"{int(peak) / 1048576:.1f} GB" if peak.isdigit() else "peak unknown"
-    return status, f"{wall:.0f} s, {memory}; {verdict[:300]}"
+    return status, f"{wall:.0f} s, {memory}{unmatched}; {verdict[:300]}"
 
 
 def main():
@@ -107,6 +115,8 @@ def main():
     parser.add_argument("--lib", action="append", required=True)
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--hints", type=pathlib.Path)
+    parser.add_argument("--before", type=pathlib.Path,
+                        help="the netlist before layout, to connect box outputs that the layout left open")
     parser.add_argument("--budget", type=int, default=1800)
     parser.add_argument("--memory", type=int, default=7)
     parser.add_argument("--threads", type=int, default=1)
@@ -114,6 +124,7 @@ def main():
     args = parser.parse_args()
     args.out = args.out.resolve()
     args.hints = args.hints.resolve() if args.hints else None
+    args.before = args.before.resolve() if args.before else None
 
     plan = [(unit, []) for unit in args.unit]
     for level in args.level:

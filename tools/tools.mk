@@ -97,6 +97,7 @@ pnr-equivalence:
 	$(PNR_TIME) -o $(PNR_EQ)/resources_$(subst $(eval) ,_,$(PNR_EQ_NETLISTS)).txt python3 tools/pnr_equivalence.py --out $(PNR_EQ) \
 	  $(foreach netlist,$(PNR_EQ_NETLISTS),--netlist $(netlist)=$(PNR_EQ_SOURCE_$(netlist))) \
 	  $(addprefix --unit ,$(PNR_EQ_UNITS)) $(addprefix --level ,$(PNR_EQ_LEVELS)) --only "$(PNR_EQ_ONLY)" --last "$(PNR_EQ_LAST)" \
+	  --before $(PNR_EQ_SOURCE_synthesized) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --define ,$(PNR_DEFINE_LIST)) \
 	  --budget $(PNR_EQ_BUDGET) --memory $(PNR_EQ_MEMORY) --threads $(PNR_THREADS) $(SYN_FILES)
 
