@@ -65,6 +65,7 @@ def restore(body, reference, boxes):
                 if port in outputs:
                     driven |= {net for net in nets if not net.startswith("_NC")}
     restored = []
+    own_outputs = output_ports(body)
     for kind, outputs in boxes.items():
         ours = connections(body, kind)
         theirs = connections(reference, kind)
@@ -76,9 +77,13 @@ def restore(body, reference, boxes):
                 if not old or len(old) != len(nets):
                     continue
                 for index, (net, was) in enumerate(zip(nets, old)):
-                    if net == was or was in driven or not re.search(rf"(?<![\w$]){re.escape(was)}(?![\w$])", body):
+                    own = was.split("[")[0] in own_outputs
+                    if net == was or was in driven or not (own or re.search(rf"(?<![\w$]){re.escape(was)}(?![\w$])", body)):
                         continue
-                    if net.startswith("_NC"):
+                    if own:
+                        # an output port of the level that the box fed straight
+                        body = body.replace("endmodule", f"  assign {was} = {net};\nendmodule")
+                    elif net.startswith("_NC"):
                         body = re.sub(rf"^(?!\s*wire\b)(.*?)(?<![\w$]){re.escape(net)}(?![\w$])",
                                       lambda match: match.group(1) + was, body, count=1, flags=re.M)
                     else:
