@@ -118,32 +118,31 @@ Port timing
 Every port but ``rst_ni`` is timed against the clock as it arrives at the
 block's registers, which is ``clk_i`` delayed by the insertion delay of the
 block's clock tree. The converter, the stream sink and the APB master must
-launch and capture on that clock. The integrator derives it from the clock
-that drives ``clk_i``, with the same delay, or budgets the difference. The
-constraints take the insertion delay as 450 ps at every corner (the latest
-arrival at the slow corner measured by ``make pnr`` on the reduced build is
-439 to 461 ps), with 50 ps of clock uncertainty.
+launch and capture on that clock, which the integrator derives from the
+clock that drives ``clk_i``. Because the insertion delay changes with the
+corner, the inputs are referenced to an edge near its latest value at the slow
+corner and the outputs to an edge below its earliest value at the fast corner.
+In the layout of the reduced build (``make pnr``) the clock reaches the
+registers 437 to 530 ps after ``clk_i`` at the slow corner and 259 to 304 ps
+after it at the fast corner. The clock uncertainty is 50 ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 40 24 18 18
 
    * - Ports
-     - Reference
+     - Reference edge
      - Maximum delay
      - Minimum delay
-   * - ``adc_valid_i``, ``adc_code_i``, ``adc_ovr_i``
-     - register clock
-     - 600 ps
-     - 50 ps
-   * - ``m_axis_tready_i``, ``psel_i``, ``penable_i``, ``pwrite_i``,
-       ``paddr_i``, ``pwdata_i``, ``pstrb_i``, ``pprot_i``
-     - register clock
+   * - ``adc_valid_i``, ``adc_code_i``, ``adc_ovr_i``, ``m_axis_tready_i``,
+       ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``,
+       ``pstrb_i``, ``pprot_i``
+     - 500 ps after ``clk_i``
      - 600 ps
      - 50 ps
    * - ``m_axis_tvalid_o``, ``m_axis_tdata_o``, ``m_axis_tuser_o``,
        ``pready_o``, ``prdata_o``, ``pslverr_o``, ``irq_o``
-     - register clock
+     - 150 ps after ``clk_i``
      - 600 ps
      - 50 ps
    * - ``rst_ni``
@@ -151,10 +150,11 @@ arrival at the slow corner measured by ``make pnr`` on the reduced build is
      - not timed
      - not timed
 
-An input delay is the time from the clock edge to the input at the block's
-pin, and an output delay is the time that the receiver needs after the pin
-(its setup for the maximum, and the negative of its hold for the minimum).
-The release of ``rst_ni`` is synchronized inside the block (`Reset`_).
+An input delay is the time from the reference edge to the input at the
+block's pin. An output delay is the time that the receiver needs after the
+block's pin, measured from the reference edge: its setup for the maximum, and
+its hold taken negative for the minimum. The release of ``rst_ni`` is
+synchronized inside the block (`Reset`_).
 
 Converter input
 ---------------

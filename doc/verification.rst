@@ -1874,6 +1874,14 @@ routing therefore sees V4 blocked in a strip along every register-file pin
 edge (``syn/pnr/pin_access.tcl``), so that each pin is left on M4 and its via
 lands outside the macro.
 
+The ports are timed against two virtual clocks, whose source latencies of
+500 ps (inputs) and 150 ps (outputs) lie near the clock tree's latest arrival
+at the slow corner and below its earliest arrival at the fast corner. The
+clock carries 500 ps as its ideal latency until the tree is built
+(:doc:`interface`, "Port timing"). Hold repair leaves a margin of 20 ps
+(``HOLD_SLACK_MARGIN``) for the change from estimated to extracted
+parasitics.
+
 The layout passes when all of the following hold:
 
 .. list-table::
@@ -1892,18 +1900,48 @@ The layout passes when all of the following hold:
      - the final constraints
    * - every macro of the netlist placed, no two closer than the halo
      - the final placement
-   * - the synthesized and the routed netlist proved equal to the RTL
+   * - every unit of the routed netlist proved equal to its RTL, and
+       ``sco_datapath``, ``sco_core`` and ``sco_top`` proved equal to theirs
+       with the units below them as black boxes
      - the equivalence checker (exit status 0 only)
    * - the synthesized netlist passes ``top_identity``, and the routed one
        leaves reset with every control output known
      - the simulator
 
 A report, section, step log or line that cannot be read fails the check. The
-wall time and peak memory of each step are printed with the figures.
+wall time and peak memory of each step are printed with the figures, and the
+clock arrival and the worst paths of each corner are kept beside the
+sign-off figures.
+
+The equivalence check is taken unit by unit, because the routed netlist of
+the reduced build is too large to prove in one piece. Synthesis keeps the
+units (``sco_ingress``, ``sco_lutpool``, ``sco_ogain``, ``sco_skew``,
+``sco_egress``, ``sco_period``, ``sco_stats``, ``sco_hist``, ``sco_solver``,
+``sco_coef``, ``sco_tloop``, ``sco_health``, ``sco_regs`` and
+``sco_rst_sync``) and the levels ``sco_datapath`` and ``sco_core`` as modules
+with the ports of their RTL, and no logic crosses a module port. The layout
+keeps that hierarchy and adds no port, so buffers, the clock tree and hold
+cells stay on one side of every port, and it keeps every cell that drives a
+module's output port or the input of a module below it
+(``syn/pnr/keep_port_drivers.tcl``), so an output that the level above leaves
+unread keeps its logic. Each unit is proved against its RTL with every input
+free. Each level is then proved with the modules below it as black boxes,
+compared at their pins, and since every box has been proved equal to its RTL
+at those pins, the whole routed netlist is equal to the RTL. Where a box output is left open in the routed level, or drives a
+buffer while the net that went on to box inputs has lost its driver, the
+proof of the level connects that net to the box output again as the
+synthesized netlist has it (``syn/pnr/cut_netlist.py``). Such a net reaches
+only box inputs that the routed box does not read, and the proof of that box
+shows that its outputs do not depend on them. An output of the level that a
+box fed straight, and that the layout left without a driver, is connected the
+same way. That the level above does not read such an output is not checked
+by the flow. The reset synchronizer is a
+unit of its own, so its two flip-flops are matched in its own proof, and
+every other unit takes the synchronized reset as a free input.
 
 Synthesis for the layout keeps every register bit that equals another, such
 as the sign copies of a product or sum whose range is narrower than its word.
 Merging them rests on a range that synthesis only simulates, and the
 equivalence checker then has to prove that range through the arithmetic
-before it. ``make pnr-units`` synthesizes and proves each unit on its own, to
-find the unit that holds up the proof of the whole.
+before it. ``make pnr-units`` runs the same proofs on the synthesized
+netlist, with no layout.

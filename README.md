@@ -42,11 +42,11 @@ since the round of long runs that measured those figures. A second round
 ran every long test that had not yet run on this RTL and repeated the
 target 1 runs from 100 MHz to 1.8 GHz, which pass with the same figures
 (Long runs). Coverage, the seven proofs
-and the 30 mutants run in CI. Listed as misses after two attempts, each with
-its best figure (Known issues): target 1 under broadband traffic, which is
-limited by estimation noise; the equivalence proof of the whole reduced
-layout; the layout's timing on this version, which misses by 5.4 ps of hold
-or 28.4 ps of setup; and the CI time on two cores. No known issue loses,
+and the 30 mutants run in CI. Listed as misses, each with its best figure
+(Known issues): target 1 under broadband traffic, which is limited by
+estimation noise; the equivalence proof of the reduced layout, where 14 of the 17 unit and level proofs pass on the third attempt and `sco_solver`, `sco_stats` and `sco_skew` have no answer;
+and the CI time on two cores. The reduced layout meets timing at both
+corners on the third attempt (Measured results). No known issue loses,
 duplicates or misplaces a sample or frame, and none hangs the block. The
 calibration's stated limits under particular traffic with a channel
 excluded are listed with the spur levels they leave.
@@ -190,7 +190,7 @@ tools listed in `tools/README.rst`.
 | `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 and the unit runs on every build (several processor-hours and up to 8 GB a job, outside CI) |
 | `make model-targets` | the model's closed loop for targets 1 and 2 at W = 16, three plant seeds at (16, 12) and one at (8, 12) and (4, 12) (outside CI) |
 | `make synth` | synthesis of `sco_top`, or of `SYNTH_TOP`, at the slow corner, with the netlist's timing before buffering, its endpoints below zero and its worst paths in `build/synth/` (outside CI) |
-| `make pnr` | synthesis and layout of the 8-lane, 4-channel, 10-bit build of `sco_top` from `syn/pnr/config.mk` and `syn/constraints.sdc` at the slow and fast corners, the report check, the equivalence checks of the synthesized and the routed netlist, a gate-level test against the model's vectors and the reset check from an unknown state (outside CI; see Known issues). `make pnr-units` checks the equivalence of each unit of that build on its own |
+| `make pnr` | synthesis and layout of the 8-lane, 4-channel, 10-bit build of `sco_top` from `syn/pnr/config.mk` and `syn/constraints.sdc` at the slow and fast corners, with every unit kept as a module, the report check, the equivalence check of the routed netlist unit by unit and level by level, a gate-level test against the model's vectors and the reset check from an unknown state (outside CI; see Known issues). `make pnr-units` runs the same equivalence checks on the synthesized netlist |
 
 ## Measured results
 
@@ -233,10 +233,11 @@ of this version and was not repeated in them (Long runs).
 | every fault reaches freeze within 3 cycles of its source | proved, k-induction depth 6, base case 6 cycles, the fault slice of `sco_health` at L = 8, M = 4, N = 4 with every source free | `make formal` |
 | the statistics' read port grants a software read that has waited 4093 cycles before any hardware reader | proved, k-induction depth 6, base case 6 cycles, `sco_stats_port` with every request free; the same property runs as an assertion in every testbench that holds the statistics | `make formal` |
 | ownership of the shadow bank, spare set and histogram RAMs while adaptation runs, each software request cleared exactly once, every APB access within its wait states | proved, k-induction depth 8, base case 8 cycles, `sco_regs` at L = 8, M = 4, N = 4 with every input free; every proved property also runs as a concurrent assertion in the testbenches | `make formal` |
-| synthesis of `sco_top`, (16, 12) | worst slack +45 ps on the estimate (met), 806,133 cells, 153,165 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 254,522 µm². Before buffering, 1139 endpoints below zero, worst −313 ps (3207 and −847 ps before the register stages on the spare port, the solver's decoded selects and the split slope product) | `make synth` |
+| synthesis of `sco_top`, (16, 12) | worst slack +44 ps on the estimate (met), 803,823 cells, 153,149 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 254,489 µm², 242 processor-seconds and 2.7 GB on 3 threads. Before buffering, 1175 endpoints below zero, worst −268.9 ps (total −82,201 ps), with the ports timed against the clocks of `doc/interface.rst` ("Port timing") | `make synth` |
 | synthesis of units alone | `sco_health` met with 49 ps to spare (19,969 cells), `sco_solver` with 46 ps (41,682 cells), `sco_lutpool` with 60 ps (27,397 cells), `sco_stats` with 2 ps (380,868 cells) | `make synth SYNTH_TOP=<unit>` |
-| layout of the 8-lane, 4-channel, 10-bit build | 241,645 cells, 47,481 flip-flops, 38 macros placed in columns with their halo; every net routed (420,812), 0 router DRC violations, every port with a minimum and a maximum delay. With a hold repair margin of 20 ps: setup +23.6 ps and hold +70.9 ps at the slow corner, setup +1020.3 ps and hold −5.4 ps (4 endpoints, −8.4 ps in all) at the fast corner, a miss; with 40 ps, hold +7.7 ps at the fast corner and setup −28.4 ps (2 endpoints) at the slow corner (see Known issues). Layout took about 30 minutes on 4 threads, peak 4.2 GB | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`) |
-| equivalence of the units of that build, synthesized alone with the inner stages kept | proved for `sco_period`, `sco_tloop`, `sco_regs`, `sco_hist`, `sco_health`, `sco_coef` and `sco_solver` (12 to 355 s each); not proved for `sco_skew` and so not for the datapath or the whole netlist (see Known issues) | `make pnr-units` |
+| layout of the 8-lane, 4-channel, 10-bit build | 247,275 cells after synthesis with the units kept as modules, 47,476 flip-flops, 38 macros placed in columns with their halo; every net routed (368,462), 0 router DRC violations, every port with a minimum and a maximum delay. Setup +53.6 ps and hold +55.2 ps at the slow corner, setup +853.4 ps and hold +0.6 ps at the fast corner (the histogram RAM's write data into its register-file macro), met; 66,083 hold buffers. The steps took 1,388 s on 3 threads, peak 4.1 GB. The run stopped at a full disk while it wrote its report (after the merged GDS), and `make pnr-report` read the layout again | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`), from a fresh build folder |
+| equivalence of the routed netlist of that build, unit by unit | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (1 to 7 s each, at most 0.3 GB), and `sco_datapath`, `sco_core` and `sco_top` with the modules below them as boxes (1 to 2 s each), 14 of 17 proofs; no answer for `sco_solver` (1,788 s, 198 points open, 2.5 GB) and `sco_stats` (1,202 s, 1.8 GB), both on an earlier layout of the same netlist; `sco_skew` not run on a routed netlist (see Known issues) | `make pnr` (`pnr-equivalence`) |
+| equivalence of the synthesized netlist of that build, unit by unit | proved on one thread: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (4 to 20 s each, at most 0.3 GB); no answer for `sco_solver` (900 s budget) or `sco_skew` (1,490 s, 5,204 points open); `sco_stats` and the levels were not run on it | `make pnr-units` (its proofs, `pnr-equivalence` with `PNR_EQ_NETLISTS=synthesized`, on the netlist of `make pnr`) |
 | gate-level test: the synthesized netlist of that build from an unknown state, with the kit's cell models and the project's macro models, against the model's vectors of `top_identity` at 8 lanes | 1488 checks passed, 0 failed | `make pnr` (`pnr-gates`) |
 | reset from an unknown state with no initial values: every control output of `sco_top` known after reset | passes on the RTL at (16, 12) and on the routed netlist of the reduced build | `make pnr` (`pnr-xstart`) |
 | solver table program, worst case from the microcode | 62,583 (N = 10), 249,975 (N = 12) and 999,543 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
@@ -341,7 +342,7 @@ testbench. Spurs and DNL are measured on the core-level runs only.
 
 ## Known issues
 
-Misses, each listed with its best figure after two attempts:
+Misses, each listed with its best figure after two attempts or more:
 
 - Target 1 under broadband traffic. After 16 windows at W = 16 of flat band
   noise with no line on k·fs/(2M), the committed gains and skews are off by
@@ -360,31 +361,18 @@ Misses, each listed with its best figure after two attempts:
   above). A larger `MU_SHIFT_MAX` lowers the level the step schedule settles
   at on such traffic, at the cost of a slower response to drift; the reset
   value was not changed.
-- Equivalence in `make pnr`. The checker gives no proof for the whole routed
-  or synthesized netlist of the reduced build: on the routed netlist it ends
-  without an answer (exit 2 after 1,786 s, 8.9 GB) on a control rule, with the
-  reset synchronizer's `sync_q[1]` reported as having no partner in the
-  reference, and on the synthesized netlist it had no answer after about
-  900 s. Unit by unit, seven units are proved (results above), and
-  `sco_skew` is not: its fill sums carry sign-copy bits that synthesis merges
-  or keeps, and with the registers kept 186 to 544 points stayed open after
-  900 to 1,200 s. A trial that sized the fill sums from the pass's data width
-  (26 and 28 bits in place of 28 and 30) made `sco_skew` provable by
-  `make pnr-units` (equivalent, 1,415 s, 55,991 cells) and passed the 13
-  datapath tests on both simulators. It was not taken into this version,
-  because its equivalence with the RTL measured by the long runs was proved
-  only for `sco_skew_pass` with its default parameters at the reduced build
-  (ABC, 406 s); the proof for
-  the whole unit had no answer after 51 minutes at the reduced build and ran
-  out of memory at 7.2 GB at the default one.
-- Timing of the reduced layout on this version. Two runs of `make pnr` on the
-  final RTL each miss by a few picoseconds: with a hold repair margin of
-  20 ps, four hold endpoints at the fast corner (worst −5.4 ps); with 40 ps,
-  two setup endpoints at the slow corner (worst −28.4 ps). A run on the RTL
-  before the wide-net timing changes met both corners (setup +10.4 ps at the
-  slow corner, hold +7.1 ps at the fast corner), from a layout resumed at
-  global route rather than a clean `make pnr`. Every other layout check
-  passes (results above).
+- Equivalence in `make pnr`, third attempt. The routed netlist is now
+  proved unit by unit: synthesis and layout keep every unit and the levels
+  `sco_datapath` and `sco_core` as modules with the ports of their RTL, each
+  unit is proved against its RTL, and each level with the modules below it
+  as black boxes (`doc/verification.rst`, "Layout and equivalence"). The
+  reset synchronizer is a unit of its own, and in its proof both flip-flops,
+  `sync_q[1]` included, have their partners. On the layout of this version 14 of the 17 proofs pass: eleven units and the three levels. `sco_solver` and `sco_stats` end without an answer (1,788 s with 198 points open, and 1,202 s, on an earlier layout of the same netlist), and `sco_skew`, now with the fill sums sized from the pass's data width, was not run on a routed netlist; on the synthesized netlist it had no answer after 1,490 s on one thread (5,204 points open). In the proof of `sco_core` the output `status_o[3]` has no driver in the routed netlist, because its only reader, `sco_regs`, does not read it; the proof connects it as the synthesized netlist does, and that the reader ignores it was checked by hand, not by the flow. The synthesis stages
+  do not serve as hints for one unit (the checker leaves out the ladder of
+  the whole design as too large), and the earlier proofs of `sco_solver` and
+  `sco_skew` had the stages of the unit synthesized alone; giving each large
+  unit such stages was not tried. The second attempt's whole-netlist proof
+  ended without an answer (exit 2 after 1,786 s, 8.9 GB) and is no longer run.
 - CI time. The clean-clone run of `.ci/run` on this version (before the
   last documentation changes, the dropped fault expectation of `invariants`
   and the longer proof limit) took 55 minutes 41 seconds on eight cores that
@@ -474,19 +462,38 @@ Verification and implementation notes:
   check it through log counts only), the exclusion mask held through an
   `EXCLUDE` clear at the exclusion edge, the variation flags per window, and
   the first skew proposal of `case1_link`.
-- Before buffering, the netlist of `make synth` still has 1139 endpoints
-  below zero (worst −313 ps): the Booth select nets inside the statistics'
-  slope multiplier, the solver sequencer into the statistics' read port
-  request, and the fan-out of the statistics' included mask. The path from
-  the APB address into the fault-log FIFO is not changed in the RTL. Synthesis
-  results of one build vary by about ±100 ps on untouched paths from run to
-  run, and every figure above is from a single run.
+- Before buffering, the netlist of `make synth` still has 1175 endpoints
+  below zero (worst −268.9 ps): 335 in the statistics' slot sums (the slope
+  and level products into their low words), 196 in the two skew passes,
+  242 in the solver's divider, square root, multiplier and sums, and 48 in
+  the statistics' read port. Synthesis results of one build vary by about
+  ±100 ps on untouched paths from run to run, and every figure above is from
+  a single run.
 - The spare port takes a write in the cycle of a spare set change no longer
   into the macros. The lock protocol makes that cycle unreachable, an
   assertion covers it, and `doc/datapath.rst` says so.
-- In the layout, input hold at the fast corner holds through the buffering
-  that hold repair adds, because the ports are timed against the ideal clock
-  while the clock tree is about 575 ps deep.
+- A repeat of the second attempt's 20 ps run on the old constraints gave
+  the same figures. Timed against the ideal `clk_i`, every input met hold at
+  the fast corner only through hold buffers: the worst setup path at the
+  slow corner (+23.6 ps, `paddr_i[4]` into `u_regs.u_ports.tbl_req_q[12]`)
+  carried about 1.2 ns of them, which is where a larger hold margin cost
+  setup. The four hold endpoints at the fast corner were the write data
+  pins of the table macros of `gen_table[9]`, `[8]` and `[5]`, fed by the
+  spare set's write data register (`u_spare.data_q[81]` and `[76]`) through
+  one inverter, −5.4 to −0.25 ps against the macro's hold time of 50 ps.
+  With the ports timed against the register clock these pins meet hold, but
+  they keep the least hold slack of the layout (+3.5 ps at the fast corner in the layout above, beside +0.6 ps at the histogram RAM's write data).
+- The ports are timed against two virtual clocks, 500 ps (inputs) and
+  150 ps (outputs) after `clk_i` (`doc/interface.rst`, "Port timing"). A
+  single virtual clock at 450 ps left 177 outputs short of hold at the fast
+  corner (worst −44.8 ps), where the tree reaches the output registers at
+  about 250 ps. The clock tree step lets the tree wait for the input clock,
+  so registers that the tree reaches after 500 ps at the slow corner carry a
+  few hold buffers on their input paths. Hold
+  repair still adds about 66,000 hold buffers, most of them on short paths
+  between registers, because the clock uncertainty of 50 ps counts at hold
+  as well; the repair stops at its buffer limit (a fifth of the cells) in
+  the clock tree step and finishes after global route.
 - The spur measurement's removal of the common offset assumes a plant
   without per-level reference errors and committed offsets of zero mean; no
   test that measures a tone near k·fs/M breaks either.
