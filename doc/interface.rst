@@ -112,6 +112,50 @@ A cycle is the clock period ending at a rising edge. A value presented in
 cycle *c* is sampled at the edge that ends cycle *c*, and a register updated
 at that edge shows its new value from cycle *c* + 1.
 
+Port timing
+~~~~~~~~~~~
+
+Every port but ``rst_ni`` is timed against the clock as it arrives at the
+block's registers, which is ``clk_i`` delayed by the insertion delay of the
+block's clock tree. The converter, the stream sink and the APB master must
+launch and capture on that clock, which the integrator derives from the
+clock that drives ``clk_i``. Because the insertion delay changes with the
+corner, the inputs are referenced to an edge near its latest value at the slow
+corner and the outputs to an edge below its earliest value at the fast corner.
+In the layout of the reduced build (``make pnr``) the clock reaches the
+registers 437 to 530 ps after ``clk_i`` at the slow corner and 259 to 304 ps
+after it at the fast corner. The clock uncertainty is 50 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 18 18
+
+   * - Ports
+     - Reference edge
+     - Maximum delay
+     - Minimum delay
+   * - ``adc_valid_i``, ``adc_code_i``, ``adc_ovr_i``, ``m_axis_tready_i``,
+       ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``,
+       ``pstrb_i``, ``pprot_i``
+     - 500 ps after ``clk_i``
+     - 600 ps
+     - 50 ps
+   * - ``m_axis_tvalid_o``, ``m_axis_tdata_o``, ``m_axis_tuser_o``,
+       ``pready_o``, ``prdata_o``, ``pslverr_o``, ``irq_o``
+     - 150 ps after ``clk_i``
+     - 600 ps
+     - 50 ps
+   * - ``rst_ni``
+     - none
+     - not timed
+     - not timed
+
+An input delay is the time from the reference edge to the input at the
+block's pin. An output delay is the time that the receiver needs after the
+block's pin, measured from the reference edge: its setup for the maximum, and
+its hold taken negative for the minimum. The release of ``rst_ni`` is
+synchronized inside the block (`Reset`_).
+
 Converter input
 ---------------
 
