@@ -215,16 +215,17 @@ Synthesis figures are the synthesis tool's estimate of layout at the ASAP7
 slow corner (RVT) for a 2.5 ns clock. Spur figures follow
 `doc/verification.rst` ("Spurs"): the converter's common offset, which the
 block never changes, is removed from each record before the window, so the
-0 Hz bin of a tone on k·fs/M holds only its interleaving image. A figure of
-`make test-long` marked as an earlier run was measured before the long runs
-of this version and was not repeated in them (Long runs).
+0 Hz bin of a tone on k·fs/M holds only its interleaving image. Every figure of
+`make test-long` was measured on the RTL of release 1.0, before the loop
+changes of this version, and one marked as an earlier run before the last
+long runs of that release (Long runs).
 
 | Figure | Value | Measured by |
 |---|---|---|
 | input-to-output latency | 29 cycles, the model's, constant through solver commits, confirmations, rollbacks, software commits, retires, bypass, lane map changes, gaps, parity errors, an overrun, freeze and resets, against the limit of 32 | `make test` (`target_latency`, and every replay testbench checks each frame at the model's latency) |
 | bit-exactness against the model | every output frame, token, decision, verdict, log entry and snapshot read equal on every scenario | `make test`, `make test-long` |
-| target 1 on the RTL, 100 to 900 MHz: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running | worst interleaving spur −87.06 dBFS over the 52 records (100 MHz, image at 900 MHz), the 800 MHz records −90.39 to −90.76 dBFS, on this version | `make test-long` (`target_spur_a`) |
-| target 1 on the RTL, 1000 MHz to 1.8 GHz, the same way, with 1199, 1200, 1201, 1599, 1600 and 1601 MHz | worst interleaving spur −87.85 dBFS over the 52 records (1800 MHz), at exactly 1600 MHz −89.51 to −89.96 dBFS, on this version | `make test-long` (`target_spur_b`) |
+| target 1 on the RTL, 100 to 900 MHz: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running | worst interleaving spur −87.06 dBFS over the 52 records (100 MHz, image at 900 MHz), the 800 MHz records −90.39 to −90.76 dBFS | `make test-long` (`target_spur_a`) |
+| target 1 on the RTL, 1000 MHz to 1.8 GHz, the same way, with 1199, 1200, 1201, 1599, 1600 and 1601 MHz | worst interleaving spur −87.85 dBFS over the 52 records (1800 MHz), at exactly 1600 MHz −89.51 to −89.96 dBFS | `make test-long` (`target_spur_b`) |
 | target 1 on the RTL at every k·fs/(2M) and k·fs/M in the band (400, 800, 1200 and 1600 MHz) and 1 MHz either side, plant errors at the corners of their ranges with alternating signs | worst interleaving spur −77.75 dBFS over the 48 records | `make test-long` (`target_spur_alias`), an earlier run |
 | target 1 on the RTL, skews +4, 0, −4, 0 ps repeated over the 16 channels, with the loop | worst −70.14 dBFS at 1.8 GHz and −71.37 dBFS at 100 MHz, both met (0.14 dB margin at 1.8 GHz) | `make test-long` (`target_spur_skew_pattern`), an earlier run |
 | target 1 on the RTL in the (8, 12) and (4, 12) builds at 100, 950 and 1800 MHz, with the loop | worst −74.25 and −73.64 dBFS | `make test-long` (`target_spur_8way`, `target_spur_4way`), an earlier run |
@@ -247,7 +248,7 @@ of this version and was not repeated in them (Long runs).
 | targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M), measured through the coefficients and the tables the loop has committed | target 2 met from the first window in every run; worst spur after 16 windows −81.8, −85.3 and −81.7 dBFS on seeds 1 to 3 at (16, 12), −78.8 dBFS at (8, 12) and −75.3 dBFS at (4, 12), table swaps included | `make model-targets` |
 | table swaps in the (4, 12) build under the closed loop of `make model-targets`, spur sweep of eleven −1 dBFS tones at every decision point | worst −74.8 dBFS over the 165 records after the first 11 (the loop's first windows), table swaps included; the table program before its trend removal failed this test at −62.7 dBFS from window 9 | `make test-long` (`table_swap_tone`), an earlier run |
 | interferers above fs/6 (fs/4, 6.35 GHz, 4800.02 MHz) with one channel stuck, one dead, or two excluded, then an in-band tone, in the 4-, 8- and 16-way builds | nothing commits while an interferer is present; afterwards the worst spur is −95.5, −93.7 and −92.1 dBFS (stuck), −88.4, −86.6 and −90.7 dBFS (dead) and −81.0, −81.3 and −81.1 dBFS (pair) in the 4-, 8- and 16-way builds | `make test` (`interferer_stuck_bands`, `interferer_dead_bands`, `interferer_pair_bands` and their top-level twins) |
-| dead channel under the eight-tone multitone at the reset configuration, from power-up and after convergence (also 1000 LSB above mid-scale); with an interferer above fs/6; under a −1 dBFS tone at 400 MHz + 20 Hz | excluded within the bound of `doc/health.rst`; nothing excluded while the interferer is present or under the 400 MHz tone; every target scenario fails on any exclusion | `make test` (`dead_broadband`, `dead_broadband_converged`, `dead_with_interferer`, `dead_tone400` and their top-level twins), `make test-long` (`top_case2_tone400`, 8,990,792 checks on this version) |
+| dead channel under the eight-tone multitone at the reset configuration, from power-up and after convergence (also 1000 LSB above mid-scale); with an interferer above fs/6; under a −1 dBFS tone at 400 MHz + 20 Hz | excluded within the bound of `doc/health.rst`; nothing excluded while the interferer is present or under the 400 MHz tone; every target scenario fails on any exclusion | `make test` (`dead_broadband`, `dead_broadband_converged`, `dead_with_interferer`, `dead_tone400` and their top-level twins), `make test-long` (`top_case2_tone400`, 8,990,792 checks on the RTL of release 1.0) |
 | mutants (30 rows, one line each, drawn with `shuf`, in the datapath, statistics, histogram, solver, coefficient, health, register and table loop units) | 30 killed by a failing check (28 under the simulator, 2 under Verilator), none waived, none survived | `make mutants` |
 | line, branch and cover point coverage of the RTL over the Verilator runs of `make test` | lines 907 of 908 (99.9%), branches 1096 of 1104 (99.3%) against 90%; 153 of 153 cover properties hit and 4 excluded with their reasons; 28 of 28 plan cover points hit | `make coverage` |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
@@ -283,9 +284,9 @@ vectors differ from the first commit with the remainders.
 The 64 tests marked long in `dv/tests/tests.toml` run in `make test-long`,
 and so do the 10 tests that `make test` runs at a shortened window, at their
 scenarios' own window under the suffix `_full`. The core-level target runs
-passed in a first round on the RTL of this version, and their figures are
+passed in a first round on that RTL, and their figures are
 those under Measured results. The second round, one process a test, ran
-every test that had not yet run on this RTL (the `top_` twins, the `_full`
+every test that had not yet run on it (the `top_` twins, the `_full`
 and `_all` tests, `table_eligibility_w14`, `case4_gaussian_spurs` and the two
 broadband known issues) and repeated `target_spur_a` and `target_spur_b`.
 The model's faster vector generation and the scenario expectations landed
@@ -377,7 +378,7 @@ testbench. Spurs and DNL are measured on the core-level runs only.
 
 ## Known issues
 
-Misses, each listed with its best figure after two attempts or more:
+Misses, each listed with its best figure:
 
 - Target 1 on live broadband traffic (first attempt of the redesigned loop).
   The specification asks for every interleaving spur below −73 dBFS from
@@ -429,25 +430,23 @@ Misses, each listed with its best figure after two attempts or more:
   and `make pnr-report` read the finished layout again; no single `make pnr`
   ran end to end, because the equivalence step has no answer for three
   units.
-- CI time. The clean-clone run of `.ci/run` on this version (before the
-  last documentation changes, the dropped fault expectation of `invariants`
-  and the longer proof limit) took 55 minutes 41 seconds on eight cores that
-  the second round of long runs loaded to a load average of 16 to 26, and
-  used 290 processor-minutes by its own count (190 on the earlier version,
-  on a machine less loaded). At that count a two-core machine would need
-  more than CI's two-hour limit; the two-core time was not measured, and how
-  much of the count is the load's was not found. Every step passed except
-  `make formal`: `hist_once` reached its limit of 600 s and `generation` took
-  480 s, where alone they take 57 and 45 s; `make formal` in the same clone
-  afterwards passed 7 of 7. The limit is now 30 minutes a proof. Cuts made
-  in this version: the model writes its vectors about twice as fast (the same
-  files byte for byte), two proofs run on another SMT solver, and the mutants
-  take the reference verdicts of `make test` for the same sources. Since that
-  run the top-level vectors come from one run of the core model instead of
-  two (the same files byte for byte), and the slang step of `make lint` on
-  (16, 12) went from 77.5 s of processor time to 4.6 s, because slang no
-  longer runs the row count of the skew passes' compressor tree up to its
-  step limit.
+- CI time on two cores. CI must finish within 90 minutes on a machine
+  pinned to two cores, and does not. A clean clone of this version's code
+  before the layout and README merges, pinned to two cores with the other
+  six busy, had passed `make lint` (12 of 12), `make formal` (7 of 7) and
+  `make elab` (6 of 6) and finished 114 of the about 405 testbench runs of
+  `make test`, with most of the 42 Verilator builds, after 66 minutes, when
+  the machine's disk filled and the run failed; at that pace the whole run
+  needs several hours on two cores. It was not repeated. The last complete
+  clean-clone run, on the version before, took 55 minutes 41 seconds on eight
+  loaded cores and 290 processor-minutes by its own count. Cuts in this
+  version: the top-level vectors come from one run of the core model instead
+  of two (the same files byte for byte, 36% to 52% less processor time for
+  that step, about 10 to 16 processor-minutes of `make ci`), and the slang
+  step of `make lint` on (16, 12) went from 77.5 s of processor time to
+  4.6 s. The builds (about 45 processor-minutes as recorded, about twice
+  that without the compiler cache of a warm machine) and the simulator and
+  Verilator runs (about 88) are what is left to cut.
 
 Calibration limits, each stated in the specification with a test that shows
 it:
@@ -516,7 +515,7 @@ it:
 
 Verification and implementation notes:
 
-- The long tests and their results on this RTL are listed under Long runs.
+- The long tests and their results on the RTL of release 1.0 are listed under Long runs.
 - Short target tests: `target_latency` and every replay test compare each
   frame at the model's latency and fail above the specification's 32 cycles
   (DR-33). `target_convergence_cycles` counts the cycles to convergence at
