@@ -1688,7 +1688,10 @@ for the limits and ``coef_sw_tokens`` for the software path of the
 coefficient unit). A unit's rows are drawn once, when
 its own tests first pass, and are committed before any run. A row leaves the
 table only when it does not build or its line is gone, and later draws only
-add rows. ``make mutants`` applies each enabled row to a copy of the RTL and
+add rows. A row whose line only moved keeps its text and takes the new line
+number. M24, in the limiter's rounding, left the table when the limits were
+rewritten for the remainders, so the table holds 29 rows until the next draw
+adds rows for the new lines of the coefficient unit. ``make mutants`` applies each enabled row to a copy of the RTL and
 runs its test, after the unchanged design has passed the same tests. A
 mutant's run is stopped as soon as its log shows a failing check (a mismatch,
 an assertion or the testbench's cycle watchdog), and the mutant is then

@@ -46,7 +46,7 @@ narrowed, which is proved to change no output. The long target runs have not
 been repeated on this RTL. The short target tests of `make test` pass on it,
 and so does the model's closed loop for targets 1 and 2 (`make
 model-targets`), which is bit exact with the RTL in every test of
-`make test`. Coverage, the seven proofs and the 30 mutants run in CI. Listed
+`make test`. Coverage, the seven proofs and the 29 mutants run in CI (a thirtieth left the table with its line, see Known issues). Listed
 as misses, each with its best figure (Known issues): target 1 on live
 broadband traffic with 3 dB to spare, for which the loop was redesigned and
 which it does not yet meet at its reset configuration; the equivalence of
@@ -249,7 +249,7 @@ long runs of that release (Long runs).
 | table swaps in the (4, 12) build under the closed loop of `make model-targets`, spur sweep of eleven −1 dBFS tones at every decision point | worst −74.8 dBFS over the 165 records after the first 11 (the loop's first windows), table swaps included; the table program before its trend removal failed this test at −62.7 dBFS from window 9 | `make test-long` (`table_swap_tone`), an earlier run |
 | interferers above fs/6 (fs/4, 6.35 GHz, 4800.02 MHz) with one channel stuck, one dead, or two excluded, then an in-band tone, in the 4-, 8- and 16-way builds | nothing commits while an interferer is present; afterwards the worst spur is −95.5, −93.7 and −92.1 dBFS (stuck), −88.4, −86.6 and −90.7 dBFS (dead) and −81.0, −81.3 and −81.1 dBFS (pair) in the 4-, 8- and 16-way builds | `make test` (`interferer_stuck_bands`, `interferer_dead_bands`, `interferer_pair_bands` and their top-level twins) |
 | dead channel under the eight-tone multitone at the reset configuration, from power-up and after convergence (also 1000 LSB above mid-scale); with an interferer above fs/6; under a −1 dBFS tone at 400 MHz + 20 Hz | excluded within the bound of `doc/health.rst`; nothing excluded while the interferer is present or under the 400 MHz tone; every target scenario fails on any exclusion | `make test` (`dead_broadband`, `dead_broadband_converged`, `dead_with_interferer`, `dead_tone400` and their top-level twins), `make test-long` (`top_case2_tone400`, 8,990,792 checks on the RTL of release 1.0) |
-| mutants (30 rows, one line each, drawn with `shuf`, in the datapath, statistics, histogram, solver, coefficient, health, register and table loop units) | 30 killed by a failing check (28 under the simulator, 2 under Verilator), none waived, none survived | `make mutants` |
+| mutants (29 rows, one line each, drawn with `shuf`, in the datapath, statistics, histogram, solver, coefficient, health, register and table loop units) | 30 killed on the RTL of release 1.0, none waived, none survived; on this version M24 left the table because the limits' rewrite removed its line, and four rows follow their moved lines (see the CI row for this version's run) | `make mutants` |
 | line, branch and cover point coverage of the RTL over the Verilator runs of `make test` | lines 907 of 908 (99.9%), branches 1096 of 1104 (99.3%) against 90%; 153 of 153 cover properties hit and 4 excluded with their reasons; 28 of 28 plan cover points hit | `make coverage` |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
 | a commit never mixes banks: token spacing, stable pending generation, whole-bank commits, exact rollback, one generation per frame in every stage | proved, k-induction depth 4, base case 4 cycles, `sco_period`, `sco_coef` and `sco_datapath` at L = 8, M = 4, N = 4 | `make formal` |
@@ -421,6 +421,11 @@ Misses, each listed with its best figure:
   `sco_skew` had the stages of the unit synthesized alone; giving each large
   unit such stages was not tried. The second attempt's whole-netlist proof
   ended without an answer (exit 2 after 1,786 s, 8.9 GB) and is no longer run.
+- Mutant table. Row M24, in the limiter's rounding, left the table when the
+  limits were rewritten for the remainders, because its line is gone, so 29
+  rows run. The draw script draws a unit only once; the new lines of the
+  coefficient unit (remainders, detectors, repeated check, degraded hold)
+  have no mutant rows yet.
 - Hold margin of the reduced layout. The layout meets both corners, but the
   write data of the histogram and table macros keeps only 0.6 to 3.5 ps of
   hold at the fast corner, and hold repair stops at its buffer limit at clock
