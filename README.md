@@ -32,8 +32,8 @@ calibration core written through the APB, and again at the core's own ports.
 
 ## Release 1.0
 
-This version is release 1.0 of the block. Every feature of the requirements
-is built and runs at `sco_top` (below). Targets 2, 3 and 4 are met on the
+Release 1.0 is the block's first release, and this version builds on it.
+Every feature of the requirements is built and runs at `sco_top` (below). Targets 2, 3 and 4 are met on the
 RTL over their whole stated range, and target 1 on the RTL for −1 dBFS tones
 from 100 MHz to 1.8 GHz, at every k·fs/(2M) and k·fs/M with 1 MHz either
 side, under the fixed skew pattern and in the 8-way and 4-way builds
@@ -41,20 +41,20 @@ side, under the fixed skew pattern and in the 8-way and 4-way builds
 on the RTL of release 1.0. Since then the coefficient unit has gained the
 step schedule for broadband traffic (remainders carried between updates, one
 step limit per kind, re-acquisition, the repeated check of fine commits) and
-the degraded mode of the 4-way build, and the skew unit's fill sums were
-narrowed, which is proved to change no output. The long target runs have not
+the degraded mode of the 4-way build (register map version 1.1), and the
+skew unit's fill sums were narrowed, which is proved to change no output. The long target runs have not
 been repeated on this RTL. The short target tests of `make test` pass on it,
 and so does the model's closed loop for targets 1 and 2 (`make
 model-targets`), which is bit exact with the RTL in every test of
-`make test`. Coverage, the seven proofs and the 29 mutants run in CI (a thirtieth left the table with its line, see Known issues). Listed
-as misses, each with its best figure (Known issues): target 1 on live
+`make test`. Coverage, the seven proofs and the 29 mutants run in CI (a
+thirtieth left the table with its line, see Known issues). Listed as misses, each with its best figure (Known issues): target 1 on live
 broadband traffic with 3 dB to spare, for which the loop was redesigned and
 which it does not yet meet at its reset configuration; the equivalence of
 the reduced layout, where 14 of the 17 unit and level proofs pass on the
 third attempt and `sco_solver`, `sco_stats` and `sco_skew` have no answer;
 and the CI time on two cores. The reduced layout meets timing at both
-corners on the third attempt (Measured results). No known issue loses, duplicates or
-misplaces a sample or frame, and none hangs the block. The calibration's
+corners on the third attempt (Measured results). No known issue loses,
+duplicates or misplaces a sample or frame, and none hangs the block. The calibration's
 stated limits under particular traffic are listed with the spur levels they
 leave.
 
