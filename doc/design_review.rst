@@ -487,7 +487,7 @@ of those rules alone, while their first implementation was being written. Where 
      - The layout of ``MU_SHIFT_MAX`` changed, so software written for the first register map that writes 4 sets the gain and skew fields to 0.
      - medium
      - The register map version reads 1.1, and doc/interface.rst states the change.
-     - regs_map and its top-level twin, regs_race
+     - top_regs (the register map scenario), test_regs (the map against the document), regs_race
    * - DR-42
      - At the reset values the offsets' step never exceeds ``RESTART_SHIFT``, so ``RESTART_OFFSET`` has no effect.
      - low
