@@ -425,7 +425,7 @@ class RegisterModel:
     def token_request(self, kind, edge, **changes):
         build = self.build
         if kind == "commit":
-            first, last = edge + 6 * build.channels + 70, edge + 6 * build.channels + 159
+            first, last = edge + 11 * build.channels + 207, edge + 11 * build.channels + 296
         elif self.token_delay is None:
             first, last = edge + 2, edge + TOKEN_LIMIT
         else:
@@ -441,7 +441,7 @@ class RegisterModel:
             # the limits restart after every decision point that falls while the commit waits
             start = edge + self.token_delay
             while True:
-                first = self._token_cycle(start + 6 * build.channels + 70)
+                first = self._token_cycle(start + 11 * build.channels + 207)
                 restart = [point for point in self.decisions if start <= point < first]
                 if not restart:
                     break

@@ -314,7 +314,7 @@ def scenario_irq(build, seed, spec, hypothesis=None):
     # commit of an unchanged shadow bank
     script.write_name("CMD", 0x1)
     script.read_name("CMD")
-    script.settle(6 * m + 159 + 80)
+    script.settle(11 * m + 296 + 80)
     for name in ("IRQ_RAW", "CMD", "STATUS", "COMMIT_COUNT", "TOKEN_COUNT"):
         script.read_name(name)
     script.write_name("IRQ_RAW", all_bits)
@@ -440,7 +440,7 @@ def scenario_concurrent(build, seed, spec, hypothesis=None):
     script.write_name("CMD", 0x1)
     script.write_name("SPARE_CMD", 0x4)
     script.read_name("STATUS")
-    script.settle(6 * m + 159 + 80)
+    script.settle(11 * m + 296 + 80)
     for name in ("CMD", "STATUS", "COMMIT_COUNT", "TOKEN_COUNT"):
         script.read_name(name)
     script.write_name("CMD", 0x1)
@@ -494,9 +494,9 @@ def scenario_decision(build, seed, spec, hypothesis=None):
 
     # a software commit whose limits meet the second decision point
     second = points[1]
-    script.idle(second - (6 * m + 70) + 20 - model.cycle)
+    script.idle(second - (11 * m + 207) + 20 - model.cycle)
     script.write_name("CMD", 0x1)
-    for _ in range((6 * m + 240) // 2):
+    for _ in range((11 * m + 377) // 2):
         script.read_name("CMD")
     script.settle()
     for name in ("CMD", "COMMIT_COUNT", "TOKEN_COUNT"):

@@ -190,7 +190,7 @@ def test_commit_limits_restart_after_decision_point():
     model.decision(500)
     model.cycle = 400
     model.token_request("commit", 400)
-    assert model.requests[-1].first == 501 + 6 * build.channels + 70
+    assert model.requests[-1].first == 501 + 11 * build.channels + 207
 
 
 def test_spare_lock_after_commit():
