@@ -111,7 +111,9 @@ Built and tested:
   commit takes the limiters from the solver, so its token keeps the bound of
   `doc/core.rst`.
 - Step schedule with one `MU_SHIFT_MAX` field per kind and 16-bit
-  acquisition counts. Per kind and channel, a 24-bit re-acquisition detector
+  acquisition counts, and a 22-bit remainder per kind and channel that
+  carries the part of each update below one unit into the next commit, so a
+  settled kind has no rounding dead zone. Per kind and channel, a 24-bit re-acquisition detector
   fed by the full-step updates of the limiter's first pass, which restarts a
   kind's schedule when its residual stays away from zero. The check of a fine
   commit (every changed gain and skew kind at a step size shift of at least
