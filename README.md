@@ -252,7 +252,7 @@ long runs of that release (Long runs).
 | interferers above fs/6 (fs/4, 6.35 GHz, 4800.02 MHz) with one channel stuck, one dead, or two excluded, then an in-band tone, in the 4-, 8- and 16-way builds | nothing commits while an interferer is present; afterwards the worst spur is −95.5, −93.7 and −92.1 dBFS (stuck), −88.4, −86.6 and −90.7 dBFS (dead) and −81.0, −81.3 and −81.1 dBFS (pair) in the 4-, 8- and 16-way builds | `make test` (`interferer_stuck_bands`, `interferer_dead_bands`, `interferer_pair_bands` and their top-level twins) |
 | dead channel under the eight-tone multitone at the reset configuration, from power-up and after convergence (also 1000 LSB above mid-scale); with an interferer above fs/6; under a −1 dBFS tone at 400 MHz + 20 Hz | excluded within the bound of `doc/health.rst`; nothing excluded while the interferer is present or under the 400 MHz tone; every target scenario fails on any exclusion | `make test` (`dead_broadband`, `dead_broadband_converged`, `dead_with_interferer`, `dead_tone400` and their top-level twins), `make test-long` (`top_case2_tone400`, 8,990,792 checks on the RTL of release 1.0) |
 | mutants (29 rows, one line each, drawn with `shuf`, in the datapath, statistics, histogram, solver, coefficient, health, register and table loop units) | 30 killed on the RTL of release 1.0, none waived, none survived; on this version M24 left the table because the limits' rewrite removed its line, and four rows follow their moved lines (see the CI row for this version's run) | `make mutants` |
-| line, branch and cover point coverage of the RTL over the Verilator runs of `make test` | lines 907 of 908 (99.9%), branches 1096 of 1104 (99.3%) against 90%; 153 of 153 cover properties hit and 4 excluded with their reasons; 28 of 28 plan cover points hit | `make coverage` |
+| line, branch and cover point coverage of the RTL over the Verilator runs of `make test` | lines 923 of 924 (99.9%), branches 1151 of 1160 (99.2%) against 90%; 166 cover properties checked, every one hit or excluded with its reason; 33 of 33 plan cover points hit | `make coverage` (the clean-clone run of this version) |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
 | a commit never mixes banks: token spacing, stable pending generation, whole-bank commits, exact rollback, one generation per frame in every stage | proved, k-induction depth 4, base case 4 cycles, `sco_period`, `sco_coef` and `sco_datapath` at L = 8, M = 4, N = 4 | `make formal` |
 | an invalid window never commits, no commit while a check is pending | proved, k-induction depth 4, base case 4 cycles, `sco_period` and `sco_coef` at M = 4, N = 4 with the full window and solve slot | `make formal` |
@@ -272,7 +272,7 @@ long runs of that release (Long runs).
 | solver table program, worst case from the microcode | 62,583 (N = 10), 249,975 (N = 12) and 999,543 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
 | solver window program, worst case from the microcode | done by solve slot cycle 3376 (M = 16), 2105 (M = 8), 1477 (M = 4) against 3583, with 16·M port stalls assumed | `rtl/gen/sco_solver_ucode_gen.py`, checked by an assertion in every `make test` run |
 | interleaving spurs with exact coefficients and no loop, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −70.1 dBFS (M = 16 and 8), −68.8 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
-| `.ci/run` on a clean clone | 55 min 41 s on eight cores shared with the long runs, 290 processor-minutes; lint 12 of 12, model tests 463 passed (4 skipped on purpose, 2 expected failures), 413 testbench runs passed and 0 failed (4 runs of listed known issues), elab 6 of 6, coverage 200 passed, mutants 30 of 30, formal 6 of 7 with `hist_once` stopped at the 600 s limit of that version; `make formal` in the same clone afterwards 7 of 7 (see Known issues) | `.ci/run`, `make formal` |
+| `.ci/run` on a clean clone | at commit `11f2874`, whose code is this version's (the commits after it change the README only), on eight cores: 29 min 36 s, 221 processor-minutes by `time`; lint 12 of 12, model tests 586 passed (4 skipped on purpose, 7 expected failures), 435 testbench runs passed and 0 failed, elab 6 of 6, formal 7 of 7, coverage 218 passed (lines 923 of 924, branches 1151 of 1160), mutants 29 of 29. Two cores: see Known issues | `.ci/run` |
 
 ### Long runs
 
