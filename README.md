@@ -252,7 +252,7 @@ long runs of that release (Long runs).
 | interferers above fs/6 (fs/4, 6.35 GHz, 4800.02 MHz) with one channel stuck, one dead, or two excluded, then an in-band tone, in the 4-, 8- and 16-way builds | nothing commits while an interferer is present; afterwards the worst spur is −95.5, −93.7 and −92.1 dBFS (stuck), −88.4, −86.6 and −90.7 dBFS (dead) and −81.0, −81.3 and −81.1 dBFS (pair) in the 4-, 8- and 16-way builds | `make test` (`interferer_stuck_bands`, `interferer_dead_bands`, `interferer_pair_bands` and their top-level twins) |
 | dead channel under the eight-tone multitone at the reset configuration, from power-up and after convergence (also 1000 LSB above mid-scale); with an interferer above fs/6; under a −1 dBFS tone at 400 MHz + 20 Hz | excluded within the bound of `doc/health.rst`; nothing excluded while the interferer is present or under the 400 MHz tone; every target scenario fails on any exclusion | `make test` (`dead_broadband`, `dead_broadband_converged`, `dead_with_interferer`, `dead_tone400` and their top-level twins), `make test-long` (`top_case2_tone400`, 8,990,792 checks on the RTL of release 1.0) |
 | mutants (29 rows, one line each, drawn with `shuf`, in the datapath, statistics, histogram, solver, coefficient, health, register and table loop units) | 30 killed on the RTL of release 1.0, none waived, none survived; on this version M24 left the table because the limits' rewrite removed its line, and four rows follow their moved lines (see the CI row for this version's run) | `make mutants` |
-| line, branch and cover point coverage of the RTL over the Verilator runs of `make test` | lines 923 of 924 (99.9%), branches 1151 of 1160 (99.2%) against 90%; 166 cover properties checked, every one hit or excluded with its reason; 33 of 33 plan cover points hit | `make coverage` (the clean-clone run of this version) |
+| line, branch and cover point coverage of the RTL over the Verilator runs of `make test` | lines 923 of 924 (99.9%), branches 1151 of 1160 (99.2%) against 90%; 166 cover properties hit and the rest excluded with their reasons; 33 of 33 plan cover points hit | `make coverage` (the clean-clone run of this version) |
 | table map permutation, no table read while written, only the spare written | proved, k-induction depth 4, base case 4 cycles, at L = 8, M = 4, N = 4 | `make formal` |
 | a commit never mixes banks: token spacing, stable pending generation, whole-bank commits, exact rollback, one generation per frame in every stage | proved, k-induction depth 4, base case 4 cycles, `sco_period`, `sco_coef` and `sco_datapath` at L = 8, M = 4, N = 4 | `make formal` |
 | an invalid window never commits, no commit while a check is pending | proved, k-induction depth 4, base case 4 cycles, `sco_period` and `sco_coef` at M = 4, N = 4 with the full window and solve slot | `make formal` |
