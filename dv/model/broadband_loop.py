@@ -1,5 +1,6 @@
 import argparse
 import copy
+import os
 import resource
 import sys
 import time
@@ -302,7 +303,13 @@ def main(argv=None):
     if args.branch_at is None:
         write(args.out, header, lines, summary(run, settle, time.time() - start))
         return 0
+    # every variant runs in a child process of its own from the loop's state at the branch
+    children = []
     for number, text in enumerate(args.variant):
+        pid = os.fork()
+        if pid:
+            children.append(pid)
+            continue
         twin = run.branch(Drift.parse(text))
         branch_lines = list(lines)
         while twin.seen < args.windows:
@@ -312,6 +319,12 @@ def main(argv=None):
         path = f"{args.out}.{number}" if args.out else None
         write(path, header + f", variant {text} from window {args.branch_at}", branch_lines,
               summary(twin, settle, time.time() - start))
+        os._exit(0)
+    failed = 0
+    for pid in children:
+        failed |= os.waitpid(pid, 0)[1] != 0
+    if failed:
+        return 1
     return 0
 
 
