@@ -75,18 +75,21 @@ model-targets:
 	cd dv/model && python3 targets.py --build 4,12 --window-log2 16 --windows 16 --seeds 1
 
 # long closed-loop runs of the model on broadband traffic that never repeats, outside continuous
-# integration, one table each in build/broadband. A W = 16 window of the (16, 12) build takes 3 to
-# 5 s, so the seven runs take several processor-hours; make -j runs them side by side.
-BROADBAND_SWEEP = --sweep-every 2 --tones 100.3,1003.3,1799.8 --mu-shift 4,8,8
-BROADBAND_docsis_16_12 = --kind docsis --windows 700 --settle 400
-BROADBAND_flat_16_12 = --kind flat --windows 700 --settle 400
-BROADBAND_docsis_8_12 = --build 8,12 --kind docsis --windows 256
-BROADBAND_flat_8_12 = --build 8,12 --kind flat --windows 256
-BROADBAND_docsis_4_12 = --build 4,12 --kind docsis --windows 256
-BROADBAND_flat_4_12 = --build 4,12 --kind flat --windows 256
-BROADBAND_docsis_drift = --kind docsis --windows 384 --settle 256 --branch-at 256 \
-  --variant "step 257 1 0.005" --variant "ramp 257 0.001 0.000005"
-BROADBAND_RUNS = docsis_16_12 flat_16_12 docsis_8_12 flat_8_12 docsis_4_12 flat_4_12 docsis_drift
+# integration, one table each in build/broadband. A W = 16 window takes 3 to 5 s, so each run takes
+# two to three processor-hours; make -j runs them side by side, and the branches of docsis_16_12
+# run in processes of their own after window 2048.
+BROADBAND_SWEEP = --sweep-every 4 --settle 2048
+BROADBAND_docsis_16_12 = --kind docsis --windows 2432 --branch-at 2048 --variant none \
+  --variant "step 2049 1 0.005" --variant "ramp 2049 2.5e-5 1.5e-7" --variant "ramp 2049 1e-4 6e-7"
+BROADBAND_flat_16_12 = --kind flat --windows 2304
+BROADBAND_docsis_16_12_s2 = --kind docsis --seed 2 --windows 2304 --drift "ramp 1 9e-6 1.7e-8"
+BROADBAND_flat_16_12_s2 = --kind flat --seed 2 --windows 2304
+BROADBAND_docsis_8_12 = --build 8,12 --kind docsis --windows 2304
+BROADBAND_flat_8_12 = --build 8,12 --kind flat --windows 2304
+BROADBAND_docsis_4_12 = --build 4,12 --kind docsis --windows 2304
+BROADBAND_flat_4_12 = --build 4,12 --kind flat --windows 2304
+BROADBAND_RUNS = docsis_16_12 flat_16_12 docsis_16_12_s2 flat_16_12_s2 docsis_8_12 flat_8_12 \
+  docsis_4_12 flat_4_12
 
 model-broadband: $(BROADBAND_RUNS:%=build/broadband/%.txt)
 

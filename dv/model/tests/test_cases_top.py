@@ -2,6 +2,7 @@ import numpy as np
 import pytest
 
 from sco_model.build import Build
+from sco_model.coef import LOOP_RESET
 from sco_model.cases import CaseBuilder, RefusedAccess, SoftwarePlan, build_case, check_ramp, ramp_starts
 from sco_model.core_stimulus import ExcludeClear
 from sco_model.core_top import build_top_case
@@ -170,8 +171,10 @@ def test_software_plan_writes_the_configuration_again_after_a_reset():
 
 
 def test_software_plan_draws_every_field_of_mu_shift_max():
+    # the restores after a reset write the reset value, which lies outside the drawn ranges
     drawn = [step["mu_shift_max"] for seed in range(40) for step in plan_steps(seed)
-             if step.get("do") == "cfg" and "mu_shift_max" in step]
+             if step.get("do") == "cfg" and step.get("mu_shift_max", LOOP_RESET["mu_shift_max"])
+             != LOOP_RESET["mu_shift_max"]]
     fields = [[value >> (4 * index) & 0xF for value in drawn] for index in range(3)]
     assert drawn and all(value >> 12 == 0 for value in drawn)
     assert max(fields[0]) <= 4 and max(fields[1]) <= 8 and max(fields[2]) <= 8

@@ -34,7 +34,7 @@ def settled(count=1000):
 def test_quarter_unit_a_window_commits_one_unit_every_four_windows():
     # at u = 8 a gain residual of 2^26 in 2^-20 is a quarter of a unit after the step
     unit = settled()
-    cfg = config()
+    cfg = config(mu_shift_max=0x884)
     proposal = resid_of(KIND_GAIN, {1: 1 << 26, 2: -(1 << 26)})
     rows = []
     for window in range(1, 17):
@@ -51,7 +51,7 @@ def test_quarter_unit_a_window_commits_one_unit_every_four_windows():
 
 def test_row_10_carries_the_remainder_without_a_token():
     unit = settled()
-    outcome = decide(unit, config(), resid_of(KIND_GAIN, {1: 1 << 26, 2: -(1 << 26)}))
+    outcome = decide(unit, config(mu_shift_max=0x884), resid_of(KIND_GAIN, {1: 1 << 26, 2: -(1 << 26)}))
     assert outcome.event.row == 10 and not outcome.event.token
     assert unit.remainders[KIND_GAIN][:3] == [0, UNIT // 4, -UNIT // 4]
     assert unit.remainders[KIND_SKEW] == [0] * M
