@@ -2,8 +2,8 @@ import numpy as np
 import pytest
 
 from sco_model.build import Build
-from sco_model.coef import LOOP_RESET
 from sco_model.cases import CaseBuilder, RefusedAccess, SoftwarePlan, build_case, check_ramp, ramp_starts
+from sco_model.coef import LOOP_RESET
 from sco_model.core_stimulus import ExcludeClear
 from sco_model.core_top import build_top_case
 from sco_model.stimulus import (CfgSet, Comment, Ctrl, Expected, FaultClear, Flip, Frame, Ready, Reset,
