@@ -640,7 +640,7 @@ LSB, gains in 2^−17, skews in Ts/65536 and variances in (1/16 LSB)^2.
      - W, the accumulation phase is 2^W frames, legal 10 to 18
    * - ``MU_SHIFT_MAX``
      - 4 each
-     - 4, 8, 8
+     - 7, 10, 10
      - largest step size shift of the offsets, gains and skews, see
        `Step size`_
    * - ``CHECK_SHIFT``

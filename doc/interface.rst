@@ -932,7 +932,7 @@ any value of its width.
    * - 0x088
      - ``MU_SHIFT_MAX``
      - 11:0
-     - 0xAA4
+     - 0xAA7
      - any
    * - 0x08C
      - ``OFFSET_LIMIT``
@@ -1095,7 +1095,7 @@ any value of its width.
      - 512
      - any
 
-``MU_SHIFT_MAX`` holds one field per kind: bits 3:0 the offsets (reset 4),
+``MU_SHIFT_MAX`` holds one field per kind: bits 3:0 the offsets (reset 7),
 bits 7:4 the gains (reset 10) and bits 11:8 the skews (reset 10). In register
 map version 1.0 the register held one 3-bit shift for every kind, so software
 written for that version must write the three fields.

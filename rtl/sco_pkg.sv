@@ -345,7 +345,7 @@ package sco_pkg;
   } cal_cfg_t;
 
   // loop settings whose reset values the long model runs still size
-  localparam logic [2:0][3:0] MU_SHIFT_MAX_RESET = 12'hAA4;
+  localparam logic [2:0][3:0] MU_SHIFT_MAX_RESET = 12'hAA7;
   localparam logic [3:0] CHECK_SHIFT_RESET = 4'd5;
   localparam logic [2:0] RESTART_SHIFT_RESET = 3'd4;
   localparam logic [14:0] RESTART_OFFSET_RESET = 15'd0;

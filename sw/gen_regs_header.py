@@ -52,7 +52,7 @@ REGISTERS = [
 CONFIG = [
     ("KIND_EN", 4, 0xF, None, None),
     ("WINDOW_LOG2", 5, 16, 10, 18),
-    ("MU_SHIFT_MAX", 12, 0xAA4, None, None),
+    ("MU_SHIFT_MAX", 12, 0xAA7, None, None),
     ("OFFSET_LIMIT", 16, 512, None, None),
     ("OFFSET_STEP", 16, 256, None, None),
     ("GAIN_LIMIT", 16, 8192, None, None),

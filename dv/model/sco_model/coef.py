@@ -66,7 +66,7 @@ METRIC_KINDS = (1, 2)
 
 # these reset values are still open to the long runs that size them, and the register map
 # takes them from here
-LOOP_RESET = {"mu_shift_max": 0xAA4, "check_shift": 5, "restart_shift": 4,
+LOOP_RESET = {"mu_shift_max": 0xAA7, "check_shift": 5, "restart_shift": 4,
               "restart_offset": 0, "restart_gain": 512, "restart_skew": 512}
 
 CFG_RESET = {
