@@ -327,10 +327,12 @@ traffic well. A signal with a continuous spectrum adds a random part to every
 slot statistic (see :doc:`estimators`), and the committed values carry the
 average of that part over the windows that the step spans. The fine settled
 step of the gains and skews is what brings their error on broadband traffic
-below target 1. The offsets keep a coarser step, because their random part is
-small: on Gaussian traffic of 512 LSB RMS from 108 MHz to 1794 MHz at W = 16,
-the tapered slot means carry 1.6 LSB RMS of random error, which at a step of
-1/16 leaves 0.29 LSB RMS and spurs near −76 dBFS.
+below target 1. The offsets settle at a coarser step of 1/128, because their
+random part is smaller: on Gaussian traffic of 512 LSB RMS from 108 MHz to
+1794 MHz at W = 16, the tapered slot means carry 1.6 LSB RMS of random error,
+which a step of 1/128 averages to 0.1 LSB RMS. A step of 1/16 left 0.29 LSB
+RMS, and offset spurs of the flat band noise of :doc:`verification` that
+reached −69.4 dBFS in single windows.
 
 An update smaller than one unit of the coefficient is carried in the
 channel's remainder (see `Limits`_) until it reaches a unit, so a settled
@@ -374,9 +376,10 @@ full-step updates stays below 156 gain units and 111 skew units, against the
 reset limits of 512 (``make model-broadband``). Their unit is the
 coefficient's, as for the step limits. At a smaller W the random part of the
 residual grows as 2^((16 − W)/2), and software that runs the loop at a
-smaller W raises the limits to match. A kind whose ``MU_SHIFT_MAX`` field
-does not exceed ``RESTART_SHIFT`` never runs its detectors, which is why
-``RESTART_OFFSET`` resets to 0. Software changes ``RESTART_SHIFT`` only while
+smaller W raises the limits to match. ``RESTART_OFFSET`` resets to 0, so the
+offsets never restart. At their settled step they follow a step of the
+converter's offsets with a time constant of 128 windows, which needs no
+restart. Software changes ``RESTART_SHIFT`` only while
 adaptation is stopped, because the detector values keep the scale of the old
 shift until they clear when adaptation starts to run.
 

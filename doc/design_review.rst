@@ -489,10 +489,10 @@ of those rules alone, while their first implementation was being written. Where 
      - The register map version reads 1.1, and doc/interface.rst states the change.
      - top_regs (the register map scenario), test_regs (the map against the document), regs_race
    * - DR-42
-     - At the reset values the offsets' step never exceeds ``RESTART_SHIFT``, so ``RESTART_OFFSET`` has no effect.
+     - With a largest step shift that does not exceed ``RESTART_SHIFT``, a kind's detectors never run, so its restart limit has no effect.
      - low
-     - ``RESTART_OFFSET`` resets to 0, and the specification states that a kind whose largest step shift does not exceed ``RESTART_SHIFT`` never restarts.
-     - test_reacquisition (the offsets never run at the reset values)
+     - The specification states it. ``RESTART_OFFSET`` resets to 0, so the offsets, which settle at a shift of 7, never restart at the reset values.
+     - test_reacquisition (the offsets at a largest shift of ``RESTART_SHIFT``, and the offsets at the reset values)
    * - DR-43
      - The detector's saturation can never act, because \|a\| stays below 2^22, and a limit of 32768 or more could never be reached.
      - low

@@ -199,13 +199,24 @@ def test_restart_then_full_step():
     assert outcome.limits[KIND_SKEW].shift == 1 and outcome.limits[KIND_SKEW].delta[1] == 20
 
 
-def test_offsets_never_run_at_the_reset_values():
-    # MU_SHIFT_MAX of the offsets resets to RESTART_SHIFT, so u never exceeds S
+def test_offsets_never_run_at_a_largest_shift_of_restart_shift():
+    # with the offsets' field at RESTART_SHIFT, u never exceeds S
     unit = settled(65535)
     unit.detectors[KIND_OFFSET] = [1000] * M
     resid = [[c << 12 for c in range(M)], [0] * M, [0] * M]
-    outcome = decide(unit, config(restart_offset=1), Proposal(resid=resid, held=[False] * 3))
+    outcome = decide(unit, config(restart_offset=1, mu_shift_max=0xAA4), Proposal(resid=resid, held=[False] * 3))
     assert unit.detectors[KIND_OFFSET] == [0] * M and not outcome.event.restart[KIND_OFFSET]
+
+
+def test_offsets_never_restart_at_the_reset_values():
+    # RESTART_OFFSET resets to 0, which turns the restart off while the detectors run
+    unit = settled(65535)
+    unit.detectors[KIND_OFFSET] = [1000] * M
+    resid = [[c << 12 for c in range(M)], [0] * M, [0] * M]
+    for _ in range(4):
+        outcome = decide(unit, config(), Proposal(resid=resid, held=[False] * 3))
+        assert not outcome.event.restart[KIND_OFFSET]
+    assert any(unit.detectors[KIND_OFFSET]) and unit.acquisition[KIND_OFFSET] > 0
 
 
 def test_restart_after_row_10_and_log_entry():
