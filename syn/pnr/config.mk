@@ -39,13 +39,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
-# hold repair margin for the extracted parasitics of the routed wires
-export HOLD_SLACK_MARGIN = 20
+# Hold repair keeps a margin for the extracted parasitics of the routed wires. The table macros'
+# write data lost up to 30 ps of hold slack between the global and the detailed route.
+export HOLD_SLACK_MARGIN = 40
 
 export NUM_CORES ?= 3
 
 # hooks
 export POST_FLOORPLAN_TCL    = $(SCO_ROOT)/syn/pnr/time_resets.tcl
-export POST_CTS_TCL          = $(SCO_ROOT)/syn/pnr/hold_repair.tcl
 export PRE_DETAIL_ROUTE_TCL  = $(SCO_ROOT)/syn/pnr/pin_access.tcl
 export POST_FINAL_REPORT_TCL = $(SCO_ROOT)/syn/pnr/signoff.tcl
