@@ -386,30 +386,36 @@ shift until they clear when adaptation starts to run.
 Broadband traffic and drift
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On broadband traffic the error of the committed gains and skews is the
-average of the random part of the residual over the windows that the step
-spans, so it falls by about 3 dB for each step of ``MU_SHIFT_MAX`` once the
-schedule has reached it. The loop is specified, at W = 16 and from reset with
-converter errors within the ranges of target 1, to hold every interleaving
-spur of the committed coefficients below −73 dBFS (target 1 with 3 dB to
-spare) from window 2048 on, on both kinds of broadband traffic of
-:doc:`verification`, in the (16, 12), (8, 12) and (4, 12) builds.
+On broadband traffic the error of the committed values is the average of the
+random part of the residual over the windows that the step spans, so it falls
+by about 3 dB for each step of ``MU_SHIFT_MAX`` once the schedule has reached
+it. At the reset fields the offsets reach their step of 1/128 after 127
+confirmed commits and the gains and skews their step of 1/1024 after 1023.
+The loop is specified, at W = 16 and from reset with converter errors within
+the ranges of target 1, to hold every interleaving spur of the committed
+coefficients below −73 dBFS (target 1 with 3 dB to spare) from window 2048 on,
+on both kinds of broadband traffic of :doc:`verification`, in the (16, 12),
+(8, 12) and (4, 12) builds. The reset fields come from the model's closed
+loop. With the gains and skews at 8, the DOCSIS-like band left spurs of up to
+−70.3 dBFS after settling, and with the offsets at 4, the offsets' own spurs
+on the flat band noise reached −69.4 dBFS after window 1024.
 
 A settled loop follows a slow drift of the converter's errors with a lag of
 about 2^``MU_SHIFT_MAX`` windows times the drift per window. The
 specification takes a skew drift of at most 0.05 ps/K and a gain drift of at
 most 0.01 %/K for the converter, and a die temperature slew of at most 1 K/s.
 A window of W = 16 lasts 174 µs, so that is 9 · 10^−6 ps of skew and
-1.7 · 10^−8 of gain per window. The largest drift that the settled loop at
-``MU_SHIFT_MAX`` = 8 tracks within target 1 is estimated at 10^−4 ps of skew
-and 6 · 10^−7 of gain per window, from the step response of the model's
-closed loop on the DOCSIS-like band, and a ramp of 10^−3 ps and 5 · 10^−6 per
-window is not tracked (``make model-broadband``). A step of the converter's
-errors within the ranges of target 1 is followed at the settled step with a
-time constant of about 280 windows, so a step that lifts the averaged
-residual above a restart limit (a step of ±1 ps of skew and ±0.5% of gain
-lifts it to 683 and 660 units) restarts its kind, which then acquires again
-as from reset.
+1.7 · 10^−8 of gain per window. At the reset fields the lag of a drift of
+2.5 · 10^−5 ps and 1.5 · 10^−7 per window is 0.026 ps and 1.5 · 10^−4, far
+below target 1, and the largest drift that the settled loop tracks within
+target 1 is estimated at 10^−4 ps of skew and 6 · 10^−7 of gain per window,
+whose lag of 0.1 ps and 6 · 10^−4 leaves spurs near −70 dBFS at 1.8 GHz. A
+step of the converter's errors within the ranges of target 1 is followed at
+the settled step with a time constant of about 1024 windows, so a step that
+lifts the averaged residual above a restart limit (a step of up to ±1 ps of
+skew and ±0.5% of gain lifts it to about 680 units, against 512) restarts its
+kind, which then acquires again as from reset. The specification requires
+every spur below −70 dBFS again within 400 windows of such a step.
 
 Residual-spread metric
 ----------------------

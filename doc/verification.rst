@@ -1790,65 +1790,104 @@ limits:
        record in any order of evaluation
 
 ``make model-broadband`` runs the model's closed loop from reset on each kind
-for hundreds of windows at W = 16, one window at a time, and after every
-second window applies the active generation and tables to −1 dBFS tones at
-100.3, 1003.3 and 1799.8 MHz through the same plant. The results of its
-(16, 12) runs on plant seed 1 are below. They were measured with the single
-check of every commit and no restart detector, before those rules of the
-step schedule were added to the model, with ``MU_SHIFT_MAX`` at 4, 8 and 8.
+for over 2048 windows at W = 16, one window at a time, and after every fourth
+window applies the active generation and tables to −1 dBFS tones at the eleven
+frequencies of the target runs, from 100.3 to 1799.8 MHz, through the same
+plant. A window is 69,661 cycles. The runs and their figures are below, on
+plant seed 1 unless stated. The DOCSIS-like runs were made with the offsets'
+field of ``MU_SHIFT_MAX`` at 4, before its reset value became 7, and the flat
+runs at the reset values.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 26 16 16 14 14 14
 
-   * - Figure
-     - ``docsis``
-     - ``flat``
-   * - worst spur after 16 windows
-     - −70.83 dBFS
-     - −56.31 dBFS
-   * - every later spur below −70 dBFS, from window
-     - 322
-     - 458
-   * - every later spur below −73 dBFS, from window
-     - 552
-     - 674
-   * - windows 401 to 700, worst spur and power mean
-     - −70.33 and −73.82 dBFS
-     - −69.94 and −75.01 dBFS
-   * - windows 401 to 700, metric mean and standard deviation
-     - 212.3 and 64.4
-     - 211.7 and 62.9
-   * - windows 401 to 700, rollbacks and faults
-     - none
-     - 1 rollback, no fault
+   * - Run
+     - Below −70 dBFS from window
+     - Below −73 dBFS from window
+     - Worst, windows 1025 to 2048
+     - Worst after window 2048
+     - Windows run
+   * - ``docsis``, (16, 12)
+     - @D16_70@
+     - @D16_73@
+     - @D16_W1@
+     - @D16_W2@
+     - @D16_N@
+   * - ``docsis``, (16, 12), seed 2, skew and gain ramp
+     - @D16S2_70@
+     - @D16S2_73@
+     - @D16S2_W1@
+     - @D16S2_W2@
+     - @D16S2_N@
+   * - ``flat``, (16, 12)
+     - @F16_70@
+     - @F16_73@
+     - @F16_W1@
+     - @F16_W2@
+     - @F16_N@
+   * - ``docsis``, (8, 12)
+     - @D8_70@
+     - @D8_73@
+     - @D8_W1@
+     - @D8_W2@
+     - @D8_N@
+   * - ``flat``, (8, 12)
+     - @F8_70@
+     - @F8_73@
+     - @F8_W1@
+     - @F8_W2@
+     - @F8_N@
+   * - ``docsis``, (4, 12)
+     - @D4_70@
+     - @D4_73@
+     - @D4_W1@
+     - @D4_W2@
+     - @D4_N@
+   * - ``flat``, (4, 12)
+     - @F4_70@
+     - @F4_73@
+     - @F4_W1@
+     - @F4_W2@
+     - @F4_N@
 
-Runs of ``broadband_loop.py`` of 200 windows on plant seed 2, with tones
-every fourth window and the restart detectors and the repeated check at
-their reset values, stayed below −70 dBFS from window 48
-(``docsis``) and 60 (``flat``), and over windows 101 to 200 left worst spurs
-of −72.99 and −71.62 dBFS with no restart, repeated check, rollback or fault.
-The detector values averaged by 2^−4 reached at most 5.7 and 9.8 units for
-the offsets, 156 and 149 for the gains and 111 and 93 for the skews, against
-reset limits of 32, 512 and 512.
+Over windows 1025 to the end of each run the residual-spread metric read
+@METRIC@ per window (mean and standard deviation), the commit check rolled
+back @ROLLBACKS@, the check was repeated @REPEATS@, no kind restarted and no
+fault was raised. The seed-2 run ramps every skew by 9 · 10^−6 ps and every
+gain by 1.7 · 10^−8 a window from window 1, the drift of the specification,
+each channel in a direction of its own. The flat run with the offsets at 4
+left offset spurs of up to −69.35 dBFS over windows 1025 to 1263, the reason
+for their reset value of 7.
 
-From window 256 of the ``docsis`` run, two copies of the loop went on with
-the plant changed (``--branch-at``). A step of every skew by up to ±1 ps and
-every gain by up to ±0.5% raised the worst spur to −50.65 dBFS, which then
-fell by 0.031 dB a window, a time constant of about 280 windows, to
-−54.67 dBFS at window 384. At that rate the settled step alone takes about
-620 windows to get below −70 dBFS. A ramp of every skew by 0.001 ps and every
-gain by 0.0005% a window left −67.84 dBFS at window 384, against −71.11 dBFS
-without it, and its effect was still growing.
+From window 2048 of the (16, 12) ``docsis`` run, copies of the loop went on
+with the plant changed (``--branch-at``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Change from window 2049
+     - Result to window @BR_N@
+   * - none
+     - worst spur @BR_NONE@
+   * - ramp of 2.5 · 10^−5 ps and 1.5 · 10^−7 a window
+     - worst spur @BR_R1@
+   * - ramp of 10^−4 ps and 6 · 10^−7 a window
+     - worst spur @BR_R2@, the lag still growing (its time constant is 1024
+       windows)
+   * - step of every skew by up to ±1 ps and every gain by up to ±0.5%
+     - the gains restarted at window @BR_SG@ and the skews at window @BR_SS@,
+       and every spur was below −70 dBFS again from window @BR_S70@, @BR_S70D@
+       windows after the step
 
 The long tests ``broadband_docsis`` and ``broadband_flat`` run 128 windows of
 each kind from reset on the same plant and traffic seeds, and judge the tones
 of target 1's broadband measurement at the decision points of the last eight
 windows. Both are listed as known issues, because the loop is still averaging
-at that point (−66.1 to −66.6 and −69.5 to −70.6 dBFS over windows 120 to 128
-in the runs above). They were not run. Their 8.9 million cycles would take
-about 24 minutes under Verilator and 11 minutes under the simulator at the
-rate of ``case3_alias_w12`` in ``dv/ci/durations.tsv``, and the model holds
+at that point. They were not run on the RTL. Their 8.9 million cycles would
+take about 24 minutes under Verilator and 11 minutes under the simulator at
+the rate of ``case3_alias_w12`` in ``dv/ci/durations.tsv``, and the model holds
 the whole run while it writes their vectors, as for ``target_spur_a``.
 
 Spurs

@@ -37,26 +37,29 @@ Every feature of the requirements is built and runs at `sco_top` (below). Target
 RTL over their whole stated range, and target 1 on the RTL for −1 dBFS tones
 from 100 MHz to 1.8 GHz, at every k·fs/(2M) and k·fs/M with 1 MHz either
 side, under the fixed skew pattern and in the 8-way and 4-way builds
-(Measured results, each with its make target). Those long runs were made
-on the RTL of release 1.0. Since then the coefficient unit has gained the
-step schedule for broadband traffic (remainders carried between updates, one
-step limit per kind, re-acquisition, the repeated check of fine commits) and
-the degraded mode of the 4-way build (register map version 1.1), and the
-skew unit's fill sums were narrowed, which is proved to change no output. The long target runs have not
-been repeated on this RTL. The short target tests of `make test` pass on it,
-and so does the model's closed loop for targets 1 and 2 (`make
-model-targets`), which is bit exact with the RTL in every test of
-`make test`. Coverage, the seven proofs and the 29 mutants run in CI (a
-thirtieth left the table with its line, see Known issues). Listed as misses, each with its best figure (Known issues): target 1 on live
-broadband traffic with 3 dB to spare, for which the loop was redesigned and
-which it does not yet meet at its reset configuration; the equivalence of
-the reduced layout, where 14 of the 17 unit and level proofs pass on the
-third attempt and `sco_solver`, `sco_stats` and `sco_skew` have no answer;
-and the CI time on two cores. The reduced layout meets timing at both
-corners on the third attempt (Measured results). No known issue loses,
-duplicates or misplaces a sample or frame, and none hangs the block. The calibration's
-stated limits under particular traffic are listed with the spur levels they
-leave.
+(Measured results, each with its make target). Since release 1.0 the
+coefficient unit has gained the step schedule for broadband traffic
+(remainders carried between updates, one step limit per kind resetting to 7,
+10 and 10, re-acquisition, the repeated check of fine commits) and the
+degraded mode of the 4-way build (register map version 1.1), and the skew
+unit's fill sums were narrowed, which is proved to change no output. @LONG_RUNS@
+The short target tests of `make test` pass on this RTL, and so does the
+model's closed loop for targets 1 and 2 (`make model-targets`), which is bit
+exact with the RTL in every test of `make test`. On broadband traffic that
+never repeats, the model's closed loop holds every spur below −73 dBFS from
+window 2048 on at (16, 12) on the DOCSIS-like band; the flat band noise and
+the 8-way and 4-way builds were run only part of the way (Known issues).
+Coverage, the seven proofs and the 29 mutants run in CI (a thirtieth left the
+table with its line, see Known issues). Listed as misses, each with its best
+figure (Known issues): target 2 on broadband traffic; the equivalence of
+the reduced layout, where the routed `sco_core` is not equivalent (two
+period bits unconnected at the solver and statistics units) and `sco_solver`,
+`sco_stats` and `sco_skew` have no answer; @CI_MISS@ The reduced layout of
+this RTL meets timing at both corners, and its gate-level test and reset
+check pass. No known issue loses,
+duplicates or misplaces a sample or frame, and none hangs the block. The
+calibration's stated limits under particular traffic are listed with the spur
+levels they leave.
 
 ## Features
 
@@ -110,8 +113,8 @@ Built and tested:
   map, shadow commit and spare commit, and the spare lock. A waiting shadow
   commit takes the limiters from the solver, so its token keeps the bound of
   `doc/core.rst`.
-- Step schedule with one `MU_SHIFT_MAX` field per kind and 16-bit
-  acquisition counts, and a 22-bit remainder per kind and channel that
+- Step schedule with one `MU_SHIFT_MAX` field per kind (reset 7, 10 and 10
+  for offsets, gains and skews) and 16-bit acquisition counts, and a 22-bit remainder per kind and channel that
   carries the part of each update below one unit into the next commit, so a
   settled kind has no rounding dead zone. Per kind and channel, a 24-bit re-acquisition detector
   fed by the full-step updates of the limiter's first pass, which restarts a
@@ -240,11 +243,13 @@ long runs of that release (Long runs).
 | target 4 on the RTL, traffic that excites nearly every code, `DISTINCT_MIN` at reset, plant DNL 0.32 LSB RMS | residual DNL 0.078, 0.085, 0.087 and 0.081 LSB RMS over 96.8%, 94.6%, 93.3% and 96.2% of the codes with at least 64 counts, no sample at a rail or over range | `make test-long` (`target_dnl_triangle`), an earlier run |
 | target 4 on the RTL at W = 14, −13 dBFS multitone | residual DNL 0.061, 0.058, 0.052 and 0.065 LSB RMS | `make test` (`target_dnl_short`) |
 | convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −81.6 dBFS, at 1787 MHz) | `make test` (`target_convergence_short`) |
-| targets 1 and 2 on the model's closed loop with the loop of this version (remainders, step limits 4, 8, 8, re-acquisition, repeated check), the same runs | target 2 met from the first window in every run; worst spur after 16 windows −81.6, −84.7 and −81.2 dBFS on seeds 1 to 3 at (16, 12), −78.4 dBFS at (8, 12) and −75.2 dBFS at (4, 12), table swaps included | `make model-targets` |
+| targets 1 and 2 on the model's closed loop with the loop of this version (remainders, step limits 4, 8, 8, which act within 16 windows as the reset fields 7, 10, 10 do, re-acquisition, repeated check), the same runs | target 2 met from the first window in every run; worst spur after 16 windows −81.6, −84.7 and −81.2 dBFS on seeds 1 to 3 at (16, 12), −78.4 dBFS at (8, 12) and −75.2 dBFS at (4, 12), table swaps included | `make model-targets` |
 | convergence time on the RTL, W = 12, eight-tone multitone from default coefficients, plant errors within the target ranges, six-tone sweep at every decision point | every spur below −70 dBFS from cycle 16,442 on, against 131,536 (16 periods of the window); worst later sweep −72.2 dBFS | `make test` (`target_convergence_cycles` and its top-level twin) |
-| broadband traffic that never repeats, model's closed loop at W = 16, (16, 12), plant seed 1, `MU_SHIFT_MAX` 4, 8, 8, before the remainders | DOCSIS-like band (−15 dBFS, 108 MHz to 1.794 GHz): below −70 dBFS from window 322, below −73 dBFS from window 552, settled worst −70.33 dBFS over windows 401 to 700; flat band noise (−9 dBFS, 5 MHz to 1.8 GHz): from windows 458 and 674, settled worst −69.94 dBFS; seed 2 with the loop rules of the first round: settled worst −72.99 and −71.62 dBFS over windows 101 to 200 (see Known issues) | `make model-broadband` |
-| commit check on steady broadband traffic, model, W = 16 | metric 212 ± 64 (DOCSIS-like) and 212 ± 63 (flat) per window; 0 and 1 rollbacks in 300 settled windows; the rollback fault never raised | `make model-broadband` |
-| re-acquisition detectors on steady broadband traffic, model, W = 16 | the 2^−4 average of the full-step updates peaks at 5.7 / 156 / 111 (DOCSIS-like) and 9.8 / 149 / 93 (flat) offset, gain and skew units, against restart limits of 0, 512 and 512 | `make model-broadband` |
+| target 1 with 3 dB to spare on broadband traffic that never repeats, model's closed loop from reset at W = 16, sweeps of eleven −1 dBFS tones every fourth window, plant seed 1 | DOCSIS-like band (−15 dBFS, 108 MHz to 1.794 GHz) at (16, 12), offsets' field at 4: below −73 dBFS from window 560, worst −75.51 dBFS over windows 1025 to 2048 and −75.18 dBFS over 2049 to 2432; the same on plant seed 2 with the skews and gains ramping at the specified drift from window 1: from window 272, worst −75.66 dBFS over 2049 to 2304. Flat band noise (−9 dBFS, 5 MHz to 1.8 GHz) at the reset fields: (16, 12) @F16_73@, (8, 12) @F8_73@, (4, 12) @F4_73@. DOCSIS-like band at (8, 12) and (4, 12), offsets' field at 4: @D8_73@ and @D4_73@ (`doc/verification.rst`, "Broadband traffic") | `make model-broadband` |
+| target 2 on the same runs: cycles from reset until every later spur is below −70 dBFS | DOCSIS-like: 22,848,808 (window 328) at (16, 12), 3,343,728 (window 48) on seed 2, @D8_C70@ at (8, 12), @D4_C70@ at (4, 12); flat: @F16_C70@ at (16, 12), @F8_C70@ at (8, 12), @F4_C70@ at (4, 12); against 1,048,576 (see Known issues) | `make model-broadband` |
+| commit check on steady broadband traffic, model, W = 16, windows 1025 to the end of every run above | metric @METRIC@ per window, @ROLLBACKS_N@ rollbacks in @SETTLED_N@ windows, the check repeated @REPEATS@; no restart, no fault | `make model-broadband` |
+| re-acquisition detectors on steady broadband traffic, model, W = 16, windows 2049 to 2432 | the 2^−4 average of the full-step updates peaks at 5.7 / 166 / 110 offset, gain and skew units on the DOCSIS-like band (6.3 / 161 / 141 on seed 2), against restart limits of 0, 512 and 512 | `make model-broadband` |
+| drift after settling, model, (16, 12), DOCSIS-like band, from window 2049 | ramps of 2.5 · 10^−5 ps and 1.5 · 10^−7 of gain a window, and of 10^−4 ps and 6 · 10^−7, for 384 windows: worst spur −75.17 and −74.10 dBFS (−75.18 dBFS without a ramp); a step of every skew by up to ±1 ps and every gain by up to ±0.5%: gains restarted at window 2064, skews at 2067, every spur below −70 dBFS again from window 2208, 160 windows after the step | `make model-broadband` (`docsis_16_12` and its branches) |
 | a step of the plant errors after settling, W = 12, restart limits scaled to the window | restart logged, every spur −73.0 dBFS four windows after the step; with the restart off the model reads −53.7 dBFS | `make test` (`restart`, `restart_none` and their top-level twins) |
 | 4-way build with a channel excluded, interferer at 3fs/8, near it, and a tone at fs/8 | gain and skew hold (degraded mode), nothing commits to them, sweeps afterwards −94.4, −92.2 and −89.4 dBFS | `make test` (`interferer_three_eighths_four`, `interferer_near_three_eighths_four`, `eighth_tone_excluded`) |
 | targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M), measured through the coefficients and the tables the loop has committed | target 2 met from the first window in every run; worst spur after 16 windows −81.8, −85.3 and −81.7 dBFS on seeds 1 to 3 at (16, 12), −78.8 dBFS at (8, 12) and −75.3 dBFS at (4, 12), table swaps included | `make model-targets` |
@@ -263,12 +268,12 @@ long runs of that release (Long runs).
 | ownership of the shadow bank, spare set and histogram RAMs while adaptation runs, each software request cleared exactly once, every APB access within its wait states | proved, k-induction depth 8, base case 8 cycles, `sco_regs` at L = 8, M = 4, N = 4 with every input free; every proved property also runs as a concurrent assertion in the testbenches | `make formal` |
 | synthesis of `sco_top`, (16, 12) | worst slack +44 ps on the estimate (met), 803,823 cells, 153,149 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 254,489 µm², 242 processor-seconds and 2.7 GB on 3 threads. Before buffering, 1175 endpoints below zero, worst −268.9 ps (total −82,201 ps), with the ports timed against the clocks of `doc/interface.rst` ("Port timing") | `make synth` |
 | synthesis of units alone | `sco_coef` met with 6 ps to spare (60,463 cells, with the remainders of the limits), `sco_health` met with 49 ps to spare (19,969 cells), `sco_solver` with 46 ps (41,682 cells), `sco_lutpool` with 60 ps (27,397 cells), `sco_stats` with 2 ps (380,868 cells) | `make synth SYNTH_TOP=<unit>` |
-| layout of the 8-lane, 4-channel, 10-bit build | 247,275 cells after synthesis with the units kept as modules, 47,476 flip-flops, 38 macros placed in columns with their halo; every net routed (368,462), 0 router DRC violations, every port with a minimum and a maximum delay. Setup +53.6 ps and hold +55.2 ps at the slow corner, setup +853.4 ps and hold +0.6 ps at the fast corner (the histogram RAM's write data into its register-file macro), met; 66,083 hold buffers. The steps took 1,388 s on 3 threads, peak 4.1 GB. The run stopped at a full disk while it wrote its report (after the merged GDS), and `make pnr-report` read the layout again | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`), from a fresh build folder |
-| equivalence of the routed netlist of that build, unit by unit | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (1 to 7 s each, at most 0.3 GB), and `sco_datapath`, `sco_core` and `sco_top` with the modules below them as boxes (1 to 2 s each), 14 of 17 proofs; no answer for `sco_solver` (1,788 s, 198 points open, 2.5 GB) and `sco_stats` (1,202 s, 1.8 GB), both on an earlier layout of the same netlist; `sco_skew` not run on a routed netlist (see Known issues) | `make pnr` (`pnr-equivalence`) |
+| layout of the 8-lane, 4-channel, 10-bit build, this RTL, third run of this version | 260,759 cells after synthesis with the units kept as modules, 51,595 flip-flops, 38 macros placed in columns with their halo; every net routed (443,437), 0 router DRC violations, every port with a minimum and a maximum delay. Setup +36.4 ps and hold +86.2 ps at the slow corner, setup +816.7 ps and hold +12.1 ps at the fast corner, met, with a hold repair margin of 40 ps; 60,392 hold buffers at clock tree synthesis (at the repair's buffer limit) and 64,998 after global routing. The steps took 1,169 s on 2 threads, peak 4.4 GB. With a margin of 20 ps the first run of this version missed hold at the fast corner by 7.8 ps (3 endpoints, the table macros' write data), and a second hold repair after the clock tree left 5.0 ps (1 endpoint) and two unconnected period bits in the routed `sco_core` (Known issues) | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`), from a fresh build folder |
+| equivalence of the routed netlist of that build, unit by unit | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (1 to 11 s each, at most 0.4 GB), and `sco_datapath` and `sco_top` with the modules below them as boxes (1 s each), 13 proofs. `sco_core` with its eight units as boxes is NOT EQUIVALENT: in the routed netlist bits 15 and 2 of `period_i` of `sco_solver` and `sco_stats` are left unconnected, where the synthesized netlist connects them to the period of `sco_period` (Known issues). @EQ_LONG@ | `make pnr` (`pnr-equivalence`) |
 | `sco_skew` of that build synthesized alone with its inner stages kept, as the flow of the second attempt did it | proved, 55,991 cells, 827 s and 1.7 GB on one thread with a budget of 2,400 s | the second attempt's `make pnr-units` (`PNR_UNITS=sco_skew PNR_THREADS=1 PNR_UNIT_BUDGET=2400`), run before the flow changed |
 | equivalence of the synthesized netlist of that build, unit by unit | proved on one thread: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (4 to 20 s each, at most 0.3 GB); no answer for `sco_solver` (900 s budget) or `sco_skew` (1,490 s, 5,204 points open); `sco_stats` and the levels were not run on it | `make pnr-units` (its proofs, `pnr-equivalence` with `PNR_EQ_NETLISTS=synthesized`, on the netlist of `make pnr`) |
-| gate-level test: the synthesized netlist of that build from an unknown state, with the kit's cell models and the project's macro models, against the model's vectors of `top_identity` at 8 lanes | 1488 checks passed, 0 failed | `make pnr` (`pnr-gates`) |
-| reset from an unknown state with no initial values: every control output of `sco_top` known after reset | passes on the RTL at (16, 12) and on the routed netlist of the reduced build | `make pnr` (`pnr-xstart`) |
+| gate-level test: the synthesized netlist of that build from an unknown state, with the kit's cell models and the project's macro models, against the model's vectors of `top_identity` at 8 lanes | 1488 checks passed, 0 failed | `make pnr-gates` on the netlist of `make pnr` |
+| reset from an unknown state with no initial values: every control output of `sco_top` known after reset | passes on the RTL at (16, 12) and on the routed netlist of the reduced build | `make pnr-xstart` on the layout of `make pnr` |
 | solver table program, worst case from the microcode | 62,583 (N = 10), 249,975 (N = 12) and 999,543 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
 | solver window program, worst case from the microcode | done by solve slot cycle 3376 (M = 16), 2105 (M = 8), 1477 (M = 4) against 3583, with 16·M port stalls assumed | `rtl/gen/sco_solver_ucode_gen.py`, checked by an assertion in every `make test` run |
 | interleaving spurs with exact coefficients and no loop, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −70.1 dBFS (M = 16 and 8), −68.8 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
@@ -382,26 +387,36 @@ testbench. Spurs and DNL are measured on the core-level runs only.
 
 Misses, each listed with its best figure:
 
-- Target 1 on live broadband traffic (first attempt of the redesigned loop).
-  The specification asks for every interleaving spur below −73 dBFS from
-  window 2048 on at W = 16 (`doc/calibration.rst`, "Broadband traffic and
-  drift"). On the model's closed loop at the reset configuration
-  (`MU_SHIFT_MAX` 4, 8, 8), before the remainders were added, the DOCSIS-like
-  band at −15 dBFS stays below −70 dBFS from window 322 and below −73 dBFS
-  from window 552 on plant seed 1, but its settled worst over windows 401 to
-  700 is −70.33 dBFS (power mean −73.82 dBFS); the flat band noise at −9 dBFS
-  settles at −69.94 dBFS worst (−75.01 mean); on seed 2 the two kinds settle
-  at −72.99 and −71.62 dBFS worst from windows 101 to 200 (`make
-  model-broadband`, its runs of 700 and 200 windows). The settled level falls
-  by about 3 dB for each step of `MU_SHIFT_MAX`, so a gain and skew field of
-  9 is the next attempt; its runs had not finished. Seed 3, the (8, 12) and
-  (4, 12) builds at W = 16, and the RTL run to the stated window count were
-  not run. The new long tests `broadband_docsis` and `broadband_flat` (128
-  windows) are listed as known issues from the model's figures at windows
-  120 to 128 (−66.1 to −66.6 and −69.5 to −70.6 dBFS) and have not run on
-  the RTL. The drift the settled loop tracks is an estimate from its step
-  response, and neither a ramp at the specified rate nor a step with the
-  restart detectors on has been run to its end on the model.
+- Target 1 on live broadband traffic, second attempt. The specification asks
+  for every interleaving spur below −73 dBFS from window 2048 on at W = 16,
+  from reset, on both broadband kinds in the (16, 12), (8, 12) and (4, 12)
+  builds (`doc/calibration.rst`, "Broadband traffic and drift"). The first
+  attempt (`MU_SHIFT_MAX` 4, 8, 8) settled at −70.33 dBFS on the DOCSIS-like
+  band. This version resets the fields to 7, 10 and 10. Shown on the model
+  (`make model-broadband`, plant seed 1): the DOCSIS-like band at (16, 12)
+  below −73 dBFS from window 560, worst −75.18 dBFS over windows 2049 to 2432,
+  and on seed 2 with the specified drift −75.66 dBFS; both runs had the
+  offsets' field at 4, before its reset became 7. The flat band noise with
+  the offsets at 4 left offset spurs of up to −69.35 dBFS after window 1024,
+  which set their reset to 7. Not shown to the stated window: the flat runs
+  at the reset fields, (16, 12) @F16_73@, (8, 12) @F8_73@ and (4, 12)
+  @F4_73@, and the DOCSIS-like runs at (8, 12) @D8_73@ and (4, 12) @D4_73@,
+  all stopped for lack of processor time. The 4-way build's own floor on
+  tones is −73.64 dBFS (`target_spur_4way`), so 3 dB of margin is not
+  expected there. One seed per build and kind, besides seed 2 at (16, 12).
+  The long tests `broadband_docsis` and `broadband_flat` (128 windows) stay
+  listed as known issues and have not run on the RTL. The drift the settled
+  loop tracks is shown for 384 windows after settling, shorter than the
+  loop's time constant of 1024 windows, so the limit of 10^−4 ps and
+  6 · 10^−7 a window is an estimate from the lag.
+- Target 2 on broadband traffic. The cycles from reset until every later
+  spur stays below −70 dBFS are 22,848,808 on the DOCSIS-like band at
+  (16, 12) (window 328), 3,343,728 on seed 2, @D8_C70@ at (8, 12) and
+  @D4_C70@ at (4, 12), and on the flat band noise @F16_C70@, @F8_C70@ and
+  @F4_C70@, against 1,048,576 (16 windows). Every figure above 16 windows is a
+  miss of target 2 on that traffic: the step schedule averages the random
+  part of broadband statistics over hundreds of windows. Target 2 on tone and
+  multitone traffic is unchanged and met.
 - Repeating broadband records. Band noise that repeats every 2^17 samples
   with lines on k·fs/M leaves −43.13 dBFS (`case1_broadband_spurs`) and
   −45.99 dBFS (`case4_gaussian_spurs`), and band noise that repeats every
@@ -411,13 +426,24 @@ Misses, each listed with its best figure:
   from a mismatch (`doc/estimators.rst`, "Broadband and repeating
   traffic"). They stay long tests listed as known issues and were not run
   again with the new schedule.
+- Routed `sco_core` not equivalent. On the layout of this RTL the proof of
+  `sco_core` with its units as boxes fails: bits 15 and 2 of the window
+  period, which `sco_period` drives and `sco_core` also brings out on
+  `status_o`, reach `sco_regs` but not `period_i` of `sco_solver` and
+  `sco_stats`, whose pins are unconnected in the routed netlist. The
+  synthesized netlist connects them. Both layouts of this RTL that reached
+  the check show it, with and without the second hold repair, so the layout
+  of this version is not signed off on equivalence. The RTL, the synthesized
+  netlist's gate-level test and the reset check are not affected. Whether the
+  layout's own connectivity or only its hierarchical netlist lost the two
+  pins was not found.
 - Equivalence in `make pnr`, third attempt. The routed netlist is now
   proved unit by unit: synthesis and layout keep every unit and the levels
   `sco_datapath` and `sco_core` as modules with the ports of their RTL, each
   unit is proved against its RTL, and each level with the modules below it
   as black boxes (`doc/verification.rst`, "Layout and equivalence"). The
   reset synchronizer is a unit of its own, and in its proof both flip-flops,
-  `sync_q[1]` included, have their partners. On the layout of this version 14 of the 17 proofs pass: eleven units and the three levels. `sco_solver` and `sco_stats` end without an answer (1,788 s with 198 points open, and 1,202 s, on an earlier layout of the same netlist), and `sco_skew`, now with the fill sums sized from the pass's data width, was not run on a routed netlist; on the synthesized netlist of the whole design it had no answer after 1,490 s on one thread (5,204 points open), where synthesized alone with its inner stages kept, as the second attempt's flow did, it was proved in 827 s. Its fill sums are proved equal to those of release 1.0 at (16, 12) (`make skew-equivalence`). In the proof of `sco_core` the output `status_o[3]` has no driver in the routed netlist, because its only reader, `sco_regs`, does not read it; the proof connects it as the synthesized netlist does, and that the reader ignores it was checked by hand, not by the flow. The synthesis stages
+  `sync_q[1]` included, have their partners. On the layout of this RTL 13 of the 17 proofs pass (eleven units, `sco_datapath` and `sco_top`), `sco_core` fails (below), and @EQ_LONG2@ On the layout of the version before, `sco_solver` and `sco_stats` ended without an answer (1,788 s with 198 points open, and 1,202 s); on the synthesized netlist of the whole design it had no answer after 1,490 s on one thread (5,204 points open), where synthesized alone with its inner stages kept, as the second attempt's flow did, it was proved in 827 s. Its fill sums are proved equal to those of release 1.0 at (16, 12) (`make skew-equivalence`). In the proof of `sco_core` the output `status_o[3]` has no driver in the routed netlist, because its only reader, `sco_regs`, does not read it; the proof connects it as the synthesized netlist does, and that the reader ignores it was checked by hand, not by the flow. The synthesis stages
   do not serve as hints for one unit (the checker leaves out the ladder of
   the whole design as too large), and the earlier proofs of `sco_solver` and
   `sco_skew` had the stages of the unit synthesized alone; giving each large
@@ -428,15 +454,20 @@ Misses, each listed with its best figure:
   rows run. The draw script draws a unit only once; the new lines of the
   coefficient unit (remainders, detectors, repeated check, degraded hold)
   have no mutant rows yet.
-- Hold margin of the reduced layout. The layout meets both corners, but the
-  write data of the histogram and table macros keeps only 0.6 to 3.5 ps of
-  hold at the fast corner, and hold repair stops at its buffer limit at clock
-  tree synthesis (about 57,000 buffers for about 34,700 endpoints), largely
-  because the 50 ps clock uncertainty also applies to hold. The run of
-  `make pnr` that measured it stopped at a full disk while writing its report
-  and `make pnr-report` read the finished layout again; no single `make pnr`
-  ran end to end, because the equivalence step has no answer for three
-  units.
+- Hold margin of the reduced layout. The layout of this RTL meets both
+  corners with 12.1 ps of hold at the fast corner, after three runs. The
+  first, with the hold repair margin of 20 ps of the version before, missed
+  by 7.8 ps at three write data pins of the table macros, which lost about
+  30 ps of hold slack between the global and the detailed route. A second
+  hold repair after the clock tree, with a larger buffer budget, left
+  5.0 ps at one endpoint, and in its routed netlist the proof of `sco_core`
+  failed: two bits of the window period (the `status_o` net that feeds the
+  solver's and the statistics unit's `period_i`) were not connected to those
+  units. That repair was taken out, the cause inside it was not found, and
+  the passing run has a margin of 40 ps and no second repair. Hold repair
+  at clock tree synthesis still stops at its buffer limit (60,392 buffers
+  for 43,243 endpoints), largely because the 50 ps clock uncertainty also
+  applies to hold, and global routing's repair adds 64,998 more.
 - CI time on two cores. CI must finish within 90 minutes on a machine
   pinned to two cores, and does not. A clean clone of this version's code
   before the layout and README merges, pinned to two cores with the other
