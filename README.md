@@ -42,8 +42,9 @@ on the RTL of release 1.0. Since then the coefficient unit has gained the
 step schedule for broadband traffic (remainders carried between updates, one
 step limit per kind, re-acquisition, the repeated check of fine commits) and
 the degraded mode of the 4-way build (register map version 1.1), and the
-skew unit's fill sums were narrowed, which is proved to change no output. The long target runs have not
-been repeated on this RTL. The short target tests of `make test` pass on it,
+skew unit's fill sums were narrowed, which is proved to change no output. Some of the
+long target runs were repeated on this RTL at commit `9078278` (Long runs),
+and the rest have not been. The short target tests of `make test` pass on it,
 and so does the model's closed loop for targets 1 and 2 (`make
 model-targets`), which is bit exact with the RTL in every test of
 `make test`. Coverage, the seven proofs and the 29 mutants run in CI (a
@@ -217,23 +218,24 @@ Synthesis figures are the synthesis tool's estimate of layout at the ASAP7
 slow corner (RVT) for a 2.5 ns clock. Spur figures follow
 `doc/verification.rst` ("Spurs"): the converter's common offset, which the
 block never changes, is removed from each record before the window, so the
-0 Hz bin of a tone on k·fs/M holds only its interleaving image. Every figure of
+0 Hz bin of a tone on k·fs/M holds only its interleaving image. A figure of
 `make test-long` was measured on the RTL of release 1.0, before the loop
-changes of this version, and one marked as an earlier run before the last
-long runs of that release (Long runs).
+changes of this version, unless it is given for commit `9078278`, and one
+marked as an earlier run before the last long runs of that release (Long
+runs).
 
 | Figure | Value | Measured by |
 |---|---|---|
 | input-to-output latency | 29 cycles, the model's, constant through solver commits, confirmations, rollbacks, software commits, retires, bypass, lane map changes, gaps, parity errors, an overrun, freeze and resets, against the limit of 32 | `make test` (`target_latency`, and every replay testbench checks each frame at the model's latency) |
 | bit-exactness against the model | every output frame, token, decision, verdict, log entry and snapshot read equal on every scenario | `make test`, `make test-long` |
-| target 1 on the RTL, 100 to 900 MHz: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running | worst interleaving spur −87.06 dBFS over the 52 records (100 MHz, image at 900 MHz), the 800 MHz records −90.39 to −90.76 dBFS | `make test-long` (`target_spur_a`) |
+| target 1 on the RTL, 100 to 900 MHz: convergence for 16 windows on the eight-tone multitone, then −1 dBFS tones at 100 to 900 MHz with 399, 400, 401, 799, 800 and 801 MHz, four periods each with adaptation running | worst interleaving spur −86.89 dBFS over the 52 records at commit `9078278` (100 MHz, image at 900 MHz), with the 800 MHz records at −93.01 to −93.47 dBFS. Release 1.0 read −87.06 dBFS, and −90.39 to −90.76 dBFS at 800 MHz | `make test-long` (`target_spur_a`) |
 | target 1 on the RTL, 1000 MHz to 1.8 GHz, the same way, with 1199, 1200, 1201, 1599, 1600 and 1601 MHz | worst interleaving spur −87.85 dBFS over the 52 records (1800 MHz), at exactly 1600 MHz −89.51 to −89.96 dBFS | `make test-long` (`target_spur_b`) |
 | target 1 on the RTL at every k·fs/(2M) and k·fs/M in the band (400, 800, 1200 and 1600 MHz) and 1 MHz either side, plant errors at the corners of their ranges with alternating signs | worst interleaving spur −77.75 dBFS over the 48 records | `make test-long` (`target_spur_alias`), an earlier run |
-| target 1 on the RTL, skews +4, 0, −4, 0 ps repeated over the 16 channels, with the loop | worst −70.14 dBFS at 1.8 GHz and −71.37 dBFS at 100 MHz, both met (0.14 dB margin at 1.8 GHz) | `make test-long` (`target_spur_skew_pattern`), an earlier run |
+| target 1 on the RTL, skews +4, 0, −4, 0 ps repeated over the 16 channels, with the loop | worst −70.26 dBFS at 1.8 GHz and −73.47 dBFS at 100 MHz at commit `9078278`, both met (0.26 dB margin at 1.8 GHz). The earlier run on release 1.0 read −70.14 and −71.37 dBFS | `make test-long` (`target_spur_skew_pattern`) |
 | target 1 on the RTL in the (8, 12) and (4, 12) builds at 100, 950 and 1800 MHz, with the loop | worst −74.25 and −73.64 dBFS | `make test-long` (`target_spur_8way`, `target_spur_4way`), an earlier run |
 | DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −79.1 dBFS over the 16 records, no bad commit | `make test-long` (`case3_alias`), an earlier run |
 | the same alias case at W = 12 | worst interleaving spur −87.7 dBFS, no bad commit | `make test` (`case3_alias_w12`) |
-| target 2 on the RTL, W = 16, default coefficients, random plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; nothing excluded | `make test-long` (`target_convergence_237`, `_1013`, `_1787`), an earlier run |
+| target 2 on the RTL, W = 16, default coefficients, random plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; nothing excluded. At commit `9078278` the run at 237 MHz meets it from 139,264 cycles on as well, worst after that −94.46 dBFS | `make test-long` (`target_convergence_237`, `_1013`, `_1787`), an earlier run |
 | target 2 on the RTL under the eight-tone multitone, with the active coefficients applied at every decision point to 26 tones of −1 dBFS from 100 MHz to 1.8 GHz, five plant seeds and the two fixed patterns | converged from the first valid frame at 139,322 cycles (seed 1), 208,983 cycles (seeds 2 to 5), 139,322 cycles (every error at a corner, alternating signs) and 417,966 cycles (skews +4, 0, −4, 0 ps, where 1.8 GHz comes last), against 1,048,576; worst spur over the sweep points from then on −72.3 to −75.5 dBFS, and −70.13 dBFS for the skew pattern | `make test-long` (`target_convergence_multitone_1` to `_5`, `_corners`, `_skew_pattern`), an earlier run |
 | target 4 on the RTL, (4, 10) build, −13 dBFS multitone off the 1 MHz grid, plant code levels with 0.35 LSB RMS of DNL, one table per channel from a run of 2^18 samples, measured on the output with offset, gain and skew bypassed | residual DNL 0.060, 0.055, 0.055 and 0.059 LSB RMS for channels 0 to 3 (0.35 before correction), over the 376 to 388 codes the traffic excites, against 0.1 | `make test-long` (`target_dnl`), an earlier run |
 | target 4 on the RTL, triangle-wave multitone at 0.97 of full scale and `DISTINCT_MIN` at reset | residual DNL 0.081, 0.089, 0.091 and 0.083 LSB RMS over 943, 927, 913 and 943 of 1024 codes with at least 64 counts (89.2% to 92.1%) | `make test-long` (`target_dnl_wide`), an earlier run |
@@ -276,10 +278,11 @@ long runs of that release (Long runs).
 
 ### Long runs
 
-Every result in this section was measured on the RTL of release 1.0,
+The results of the fourth column were measured on the RTL of release 1.0,
 before the loop changes of this version (the new step schedule with its
-remainders, re-acquisition, repeated check and degraded mode), and none has
-been repeated on this RTL. The skew unit's fill sums are proved equal to
+remainders, re-acquisition, repeated check and degraded mode). The tests
+with a result in the last column were repeated on the RTL of commit
+`9078278`, and the others have not been. The skew unit's fill sums are proved equal to
 that RTL (`make skew-equivalence`); the coefficient unit's are not, and its
 vectors differ from the first commit with the remainders.
 
@@ -299,21 +302,21 @@ APB. Every run is
 compared bit for bit with the model, and the checks counted are those of the
 testbench. Spurs and DNL are measured on the core-level runs only.
 
-| Test | Builds | What it checks | Result on the RTL of release 1.0 | Measured by |
-|---|---|---|---|---|
-| `target_spur_a` | (16, 12) | target 1: convergence on the multitone, then −1 dBFS tones from 100 to 900 MHz with 399, 401, 799 and 801 MHz, four periods each, every interleaving spur below −70 dBFS | passed, 14,213,759 checks, worst interleaving spur −87.06 dBFS (100 MHz, image at 900 MHz) | `make test-long` |
+| Test | Builds | What it checks | Result on the RTL of release 1.0 | Measured by | Result at commit `9078278` |
+|---|---|---|---|---|---|
+| `target_spur_a` | (16, 12) | target 1: convergence on the multitone, then −1 dBFS tones from 100 to 900 MHz with 399, 401, 799 and 801 MHz, four periods each, every interleaving spur below −70 dBFS | passed, 14,213,759 checks, worst interleaving spur −87.06 dBFS (100 MHz, image at 900 MHz) | `make test-long` | passed, 14,213,779 checks, worst interleaving spur −86.89 dBFS (100 MHz, image at 900 MHz) |
 | `top_target_spur_a` | (16, 12) | the scenario above at `sco_top` | passed, 14,216,459 checks | `make test-long` |
 | `target_spur_b` | (16, 12) | target 1 in the same way from 1000 to 1800 MHz with 1199, 1201, 1599 and 1601 MHz | passed, 14,213,753 checks, worst interleaving spur −87.85 dBFS (1800 MHz, image at 5400 MHz) | `make test-long` |
 | `top_target_spur_b` | (16, 12) | the scenario above at `sco_top` | passed, 14,216,453 checks | `make test-long` |
 | `target_spur_alias` | (16, 12) | target 1 at every k·fs/(2M) and k·fs/M in the band and 1 MHz either side, every plant error at a corner of its range | passed in the first round (Measured results), not repeated | `make test-long` |
 | `top_target_spur_alias` | (16, 12) | the scenario above at `sco_top` | passed, 13,380,305 checks | `make test-long` |
-| `target_spur_skew_pattern` | (16, 12) | target 1 at 1.8 GHz and 100 MHz with skews of +4, 0, −4 and 0 ps repeated | passed in the first round (Measured results), not repeated | `make test-long` |
+| `target_spur_skew_pattern` | (16, 12) | target 1 at 1.8 GHz and 100 MHz with skews of +4, 0, −4 and 0 ps repeated | passed in the first round (Measured results) | `make test-long` | passed, 5,016,766 checks, worst interleaving spur −70.26 dBFS at 1.8 GHz and −73.47 dBFS at 100 MHz |
 | `top_target_spur_skew_pattern` | (16, 12) | the scenario above at `sco_top` | passed, 5,019,464 checks | `make test-long` |
 | `target_spur_8way` | (8, 12) | target 1 at 100, 950 and 1800 MHz in the 8-way build | passed in the first round (Measured results), not repeated | `make test-long` |
 | `top_target_spur_8way` | (8, 12) | the scenario above at `sco_top` | passed, 5,854,424 checks | `make test-long` |
 | `target_spur_4way` | (4, 12) | target 1 at 100, 950 and 1800 MHz in the 4-way build | passed in the first round (Measured results), not repeated | `make test-long` |
 | `top_target_spur_4way` | (4, 12) | the scenario above at `sco_top` | passed, 5,853,867 checks | `make test-long` |
-| `target_convergence_237` | (16, 12) | target 2 from reset under a −1 dBFS tone at 237 MHz, every record after the first 16 windows below −70 dBFS | passed in the first round (Measured results), not repeated | `make test-long` |
+| `target_convergence_237` | (16, 12) | target 2 from reset under a −1 dBFS tone at 237 MHz, every record after the first 16 windows below −70 dBFS | passed in the first round (Measured results) | `make test-long` | passed, 3,933,088 checks, every interleaving spur below −70 dBFS from 139,264 cycles on, worst after that −94.46 dBFS |
 | `top_target_convergence_237` | (16, 12) | the scenario above at `sco_top` | passed, 3,935,769 checks | `make test-long` |
 | `target_convergence_1013` | (16, 12) | the same at 1013 MHz | passed in the first round (Measured results), not repeated | `make test-long` |
 | `top_target_convergence_1013` | (16, 12) | the scenario above at `sco_top` | passed, 3,935,766 checks | `make test-long` |
