@@ -236,7 +236,7 @@ runs).
 | DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −79.1 dBFS over the 16 records, no bad commit | `make test-long` (`case3_alias`), an earlier run |
 | the same alias case at W = 12 | worst interleaving spur −87.7 dBFS, no bad commit | `make test` (`case3_alias_w12`) |
 | target 2 on the RTL, W = 16, default coefficients, random plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; nothing excluded. At commit `9078278` the run at 237 MHz meets it from 139,264 cycles on as well, worst after that −94.46 dBFS | `make test-long` (`target_convergence_237`, `_1013`, `_1787`), an earlier run |
-| target 2 on the RTL under the eight-tone multitone, with the active coefficients applied at every decision point to 26 tones of −1 dBFS from 100 MHz to 1.8 GHz, five plant seeds and the two fixed patterns | converged from the first valid frame at 139,322 cycles (seed 1), 208,983 cycles (seeds 2 to 5), 139,322 cycles (every error at a corner, alternating signs) and 417,966 cycles (skews +4, 0, −4, 0 ps, where 1.8 GHz comes last), against 1,048,576; worst spur over the sweep points from then on −72.3 to −75.5 dBFS, and −70.13 dBFS for the skew pattern | `make test-long` (`target_convergence_multitone_1` to `_5`, `_corners`, `_skew_pattern`), an earlier run |
+| target 2 on the RTL under the eight-tone multitone, with the active coefficients applied at every decision point to 26 tones of −1 dBFS from 100 MHz to 1.8 GHz, five plant seeds and the two fixed patterns | converged from the first valid frame at 139,322 cycles (seed 1), 208,983 cycles (seeds 2 to 5), 139,322 cycles (every error at a corner, alternating signs) and 417,966 cycles (skews +4, 0, −4, 0 ps, where 1.8 GHz comes last), against 1,048,576; worst spur over the sweep points from then on −72.3 to −75.5 dBFS, and −70.13 dBFS for the skew pattern. At commit `9078278` the skew pattern converges at 417,966 cycles again, worst −70.13 dBFS from then on | `make test-long` (`target_convergence_multitone_1` to `_5`, `_corners`, `_skew_pattern`), an earlier run |
 | target 4 on the RTL, (4, 10) build, −13 dBFS multitone off the 1 MHz grid, plant code levels with 0.35 LSB RMS of DNL, one table per channel from a run of 2^18 samples, measured on the output with offset, gain and skew bypassed | residual DNL 0.060, 0.055, 0.055 and 0.059 LSB RMS for channels 0 to 3 (0.35 before correction), over the 376 to 388 codes the traffic excites, against 0.1 | `make test-long` (`target_dnl`), an earlier run |
 | target 4 on the RTL, triangle-wave multitone at 0.97 of full scale and `DISTINCT_MIN` at reset | residual DNL 0.081, 0.089, 0.091 and 0.083 LSB RMS over 943, 927, 913 and 943 of 1024 codes with at least 64 counts (89.2% to 92.1%) | `make test-long` (`target_dnl_wide`), an earlier run |
 | target 4 on the RTL, traffic that excites nearly every code, `DISTINCT_MIN` at reset, plant DNL 0.32 LSB RMS | residual DNL 0.078, 0.085, 0.087 and 0.081 LSB RMS over 96.8%, 94.6%, 93.3% and 96.2% of the codes with at least 64 counts, no sample at a rail or over range | `make test-long` (`target_dnl_triangle`), an earlier run |
@@ -332,7 +332,7 @@ testbench. Spurs and DNL are measured on the core-level runs only.
 | `top_target_convergence_multitone_4` | (16, 12) | the scenario above at `sco_top` | passed, 4,183,362 checks | `make test-long` |
 | `target_convergence_multitone_5` | (16, 12) | the same, plant seed 5 | passed in the first round (Measured results), not repeated | `make test-long` |
 | `top_target_convergence_multitone_5` | (16, 12) | the scenario above at `sco_top` | passed, 4,183,366 checks | `make test-long` |
-| `target_convergence_skew_pattern` | (16, 12) | the same, skews of +4, 0, −4 and 0 ps repeated | passed in the first round (Measured results), not repeated | `make test-long` |
+| `target_convergence_skew_pattern` | (16, 12) | the same, skews of +4, 0, −4 and 0 ps repeated | passed in the first round (Measured results) | `make test-long` | passed, 4,180,674 checks, converged at 417,966 cycles from the first valid frame, worst −70.13 dBFS over the 16 sweep points from then on |
 | `top_target_convergence_skew_pattern` | (16, 12) | the scenario above at `sco_top` | passed, 4,183,360 checks | `make test-long` |
 | `target_convergence_corners` | (16, 12) | the same, every plant error at a corner of its range | passed in the first round (Measured results), not repeated | `make test-long` |
 | `top_target_convergence_corners` | (16, 12) | the scenario above at `sco_top` | passed, 4,183,336 checks | `make test-long` |
