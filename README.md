@@ -346,7 +346,7 @@ testbench. Spurs and DNL are measured on the core-level runs only.
 | `top_table_eligibility_w14` | (16, 12) | the scenario above at `sco_top` | passed, 3,782,813 checks | `make test-long` |
 | `case1_broadband` | (16, 12) | flat traffic to 1.8 GHz for 16 windows from reset, nothing excluded (DR-14) | passed in the first round (Measured results), not repeated | `make test-long` |
 | `top_case1_broadband` | (16, 12) | the scenario above at `sco_top` | passed, 3,347,274 checks | `make test-long` |
-| `case1_broadband_spurs` | (16, 12) | target 1 after broadband traffic whose band noise repeats every 2^17 samples (listed known issue) | fails as listed (known issue), bit for bit with the model on both simulators (3,344,574 checks), worst interleaving spur −43.13 dBFS after the last window | `make test-long` |
+| `case1_broadband_spurs` | (16, 12) | target 1 after broadband traffic whose band noise repeats every 2^17 samples (listed known issue) | fails as listed (known issue), bit for bit with the model on both simulators (3,344,574 checks), worst interleaving spur −43.13 dBFS after the last window | `make test-long` | fails as listed (known issue), bit for bit with the model on Verilator (3,344,578 checks), worst interleaving spur −43.12 dBFS after the last window (1799.8 MHz, image at 600.2 MHz). The simulator's run was not repeated |
 | `case1_broadband_line_free` | (16, 12) | target 1 after broadband traffic with no line on k·fs/(2M) (listed known issue) | fails as listed (known issue), bit for bit with the model on both simulators (3,344,578 checks), worst interleaving spur −58.83 dBFS after the last window | `make test-long` |
 | `broadband_docsis` | (16, 12) | 128 windows from reset on the DOCSIS-like band that never repeats, tone sweeps over the last eight (listed known issue) | not run; the model's figures at windows 120 to 128 read −66.1 to −66.6 dBFS | `make test-long` |
 | `broadband_flat` | (16, 12) | the same on flat band noise at −9 dBFS (listed known issue) | not run; the model's figures read −69.5 to −70.6 dBFS | `make test-long` |
@@ -406,14 +406,16 @@ Misses, each listed with its best figure:
   response, and neither a ramp at the specified rate nor a step with the
   restart detectors on has been run to its end on the model.
 - Repeating broadband records. Band noise that repeats every 2^17 samples
-  with lines on k·fs/M leaves −43.13 dBFS (`case1_broadband_spurs`) and
-  −45.99 dBFS (`case4_gaussian_spurs`), and band noise that repeats every
-  2^24 samples −58.83 dBFS after 16 windows (`case1_broadband_line_free`),
-  all on the RTL of release 1.0, because the loop commits the per-channel
-  bias of the repeated record, which no check on the window sums can tell
-  from a mismatch (`doc/estimators.rst`, "Broadband and repeating
-  traffic"). They stay long tests listed as known issues and were not run
-  again with the new schedule.
+  with lines on k·fs/M leaves −43.12 dBFS on the RTL of commit `9078278`
+  (`case1_broadband_spurs`, −43.13 dBFS on release 1.0) and −45.99 dBFS on
+  the RTL of release 1.0 (`case4_gaussian_spurs`), and band noise that
+  repeats every 2^24 samples −58.83 dBFS after 16 windows on the RTL of
+  release 1.0 (`case1_broadband_line_free`), because the loop commits the
+  per-channel bias of the repeated record, which no check on the window sums
+  can tell from a mismatch (`doc/estimators.rst`, "Broadband and repeating
+  traffic"). They stay long tests listed as known issues, and
+  `case4_gaussian_spurs` and `case1_broadband_line_free` were not run again
+  with the new schedule.
 - Equivalence in `make pnr`, third attempt. The routed netlist is now
   proved unit by unit: synthesis and layout keep every unit and the levels
   `sco_datapath` and `sco_core` as modules with the ports of their RTL, each
