@@ -81,14 +81,13 @@ model-targets:
 BROADBAND_SWEEP = --sweep-every 4 --settle 2048
 BROADBAND_docsis_16_12 = --kind docsis --windows 2432 --branch-at 2048 --variant none \
   --variant "step 2049 1 0.005" --variant "ramp 2049 2.5e-5 1.5e-7" --variant "ramp 2049 1e-4 6e-7"
-BROADBAND_flat_16_12 = --kind flat --windows 2304
+BROADBAND_flat_16_12 = --kind flat --windows 2176
 BROADBAND_docsis_16_12_s2 = --kind docsis --seed 2 --windows 2304 --drift "ramp 1 9e-6 1.7e-8"
-BROADBAND_flat_16_12_s2 = --kind flat --seed 2 --windows 2304
 BROADBAND_docsis_8_12 = --build 8,12 --kind docsis --windows 2304
-BROADBAND_flat_8_12 = --build 8,12 --kind flat --windows 2304
+BROADBAND_flat_8_12 = --build 8,12 --kind flat --windows 2176
 BROADBAND_docsis_4_12 = --build 4,12 --kind docsis --windows 2304
-BROADBAND_flat_4_12 = --build 4,12 --kind flat --windows 2304
-BROADBAND_RUNS = docsis_16_12 flat_16_12 docsis_16_12_s2 flat_16_12_s2 docsis_8_12 flat_8_12 \
+BROADBAND_flat_4_12 = --build 4,12 --kind flat --windows 2176
+BROADBAND_RUNS = docsis_16_12 flat_16_12 docsis_16_12_s2 docsis_8_12 flat_8_12 \
   docsis_4_12 flat_4_12
 
 model-broadband: $(BROADBAND_RUNS:%=build/broadband/%.txt)
