@@ -1796,7 +1796,8 @@ frequencies of the target runs, from 100.3 to 1799.8 MHz, through the same
 plant. A window is 69,661 cycles. The runs and their figures are below, on
 plant seed 1 unless stated. The DOCSIS-like runs were made with the offsets'
 field of ``MU_SHIFT_MAX`` at 4, before its reset value became 7, and the flat
-runs at the reset values.
+runs at the reset values. Runs with fewer than 2048 windows were stopped
+there for lack of time, and a dash marks a span they did not reach.
 
 .. list-table::
    :header-rows: 1
@@ -1809,51 +1810,51 @@ runs at the reset values.
      - Worst after window 2048
      - Windows run
    * - ``docsis``, (16, 12)
-     - @D16_70@
-     - @D16_73@
-     - @D16_W1@
-     - @D16_W2@
-     - @D16_N@
+     - 328
+     - 560
+     - −75.51 dBFS
+     - −75.18 dBFS
+     - 2432
    * - ``docsis``, (16, 12), seed 2, skew and gain ramp
-     - @D16S2_70@
-     - @D16S2_73@
-     - @D16S2_W1@
-     - @D16S2_W2@
-     - @D16S2_N@
+     - 48
+     - 272
+     - −74.81 dBFS
+     - −75.66 dBFS
+     - 2304
    * - ``flat``, (16, 12)
-     - @F16_70@
-     - @F16_73@
-     - @F16_W1@
-     - @F16_W2@
-     - @F16_N@
+     - 132
+     - 236
+     - −78.81 dBFS
+     - —
+     - 1775
    * - ``docsis``, (8, 12)
-     - @D8_70@
-     - @D8_73@
-     - @D8_W1@
-     - @D8_W2@
-     - @D8_N@
+     - 16
+     - 120
+     - —
+     - —
+     - 817
    * - ``flat``, (8, 12)
-     - @F8_70@
-     - @F8_73@
-     - @F8_W1@
-     - @F8_W2@
-     - @F8_N@
+     - 60
+     - 116
+     - −77.93 dBFS
+     - —
+     - 1739
    * - ``docsis``, (4, 12)
-     - @D4_70@
-     - @D4_73@
-     - @D4_W1@
-     - @D4_W2@
-     - @D4_N@
+     - 8
+     - 64
+     - —
+     - —
+     - 815
    * - ``flat``, (4, 12)
-     - @F4_70@
-     - @F4_73@
-     - @F4_W1@
-     - @F4_W2@
-     - @F4_N@
+     - 48
+     - 1340
+     - −72.84 dBFS
+     - —
+     - 1760
 
 Over windows 1025 to the end of each run the residual-spread metric read
-@METRIC@ per window (mean and standard deviation), the commit check rolled
-back @ROLLBACKS@, the check was repeated @REPEATS@, no kind restarted and no
+191 ± 70 per window (mean and standard deviation), the commit check rolled
+back once, the check was repeated 9 times, no kind restarted and no
 fault was raised. The seed-2 run ramps every skew by 9 · 10^−6 ps and every
 gain by 1.7 · 10^−8 a window from window 1, the drift of the specification,
 each channel in a direction of its own. The flat run with the offsets at 4
@@ -1868,17 +1869,17 @@ with the plant changed (``--branch-at``):
    :widths: 40 60
 
    * - Change from window 2049
-     - Result to window @BR_N@
+     - Result to window 2432
    * - none
-     - worst spur @BR_NONE@
+     - worst spur −75.18 dBFS
    * - ramp of 2.5 · 10^−5 ps and 1.5 · 10^−7 a window
-     - worst spur @BR_R1@
+     - worst spur −75.17 dBFS
    * - ramp of 10^−4 ps and 6 · 10^−7 a window
-     - worst spur @BR_R2@, the lag still growing (its time constant is 1024
+     - worst spur −74.10 dBFS, the lag still growing (its time constant is 1024
        windows)
    * - step of every skew by up to ±1 ps and every gain by up to ±0.5%
-     - the gains restarted at window @BR_SG@ and the skews at window @BR_SS@,
-       and every spur was below −70 dBFS again from window @BR_S70@, @BR_S70D@
+     - the gains restarted at window 2064 and the skews at window 2067,
+       and every spur was below −70 dBFS again from window 2208, 160
        windows after the step
 
 The long tests ``broadband_docsis`` and ``broadband_flat`` run 128 windows of

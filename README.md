@@ -56,7 +56,7 @@ table with its line, see Known issues). Listed as misses, each with its best
 figure (Known issues): target 2 on broadband traffic; the equivalence of
 the reduced layout, where the routed `sco_core` is not equivalent (two
 period bits unconnected at the solver and statistics units) and `sco_solver`,
-`sco_stats` and `sco_skew` have no answer; @CI_MISS@ The reduced layout of
+`sco_stats` and `sco_skew` have no answer; and the CI time on two cores (not yet shown within 90 minutes). The reduced layout of
 this RTL meets timing at both corners, and its gate-level test and reset
 check pass. No known issue loses,
 duplicates or misplaces a sample or frame, and none hangs the block. The
@@ -248,9 +248,9 @@ runs).
 | convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −81.6 dBFS, at 1787 MHz) | `make test` (`target_convergence_short`) |
 | targets 1 and 2 on the model's closed loop with the loop of this version (remainders, step limits 4, 8, 8, which act within 16 windows as the reset fields 7, 10, 10 do, re-acquisition, repeated check), the same runs | target 2 met from the first window in every run; worst spur after 16 windows −81.6, −84.7 and −81.2 dBFS on seeds 1 to 3 at (16, 12), −78.4 dBFS at (8, 12) and −75.2 dBFS at (4, 12), table swaps included | `make model-targets` |
 | convergence time on the RTL, W = 12, eight-tone multitone from default coefficients, plant errors within the target ranges, six-tone sweep at every decision point | every spur below −70 dBFS from cycle 16,442 on, against 131,536 (16 periods of the window); worst later sweep −72.2 dBFS | `make test` (`target_convergence_cycles` and its top-level twin) |
-| target 1 with 3 dB to spare on broadband traffic that never repeats, model's closed loop from reset at W = 16, sweeps of eleven −1 dBFS tones every fourth window, plant seed 1 | DOCSIS-like band (−15 dBFS, 108 MHz to 1.794 GHz) at (16, 12), offsets' field at 4: below −73 dBFS from window 560, worst −75.51 dBFS over windows 1025 to 2048 and −75.18 dBFS over 2049 to 2432; the same on plant seed 2 with the skews and gains ramping at the specified drift from window 1: from window 272, worst −75.66 dBFS over 2049 to 2304. Flat band noise (−9 dBFS, 5 MHz to 1.8 GHz) at the reset fields: (16, 12) @F16_73@, (8, 12) @F8_73@, (4, 12) @F4_73@. DOCSIS-like band at (8, 12) and (4, 12), offsets' field at 4: @D8_73@ and @D4_73@ (`doc/verification.rst`, "Broadband traffic") | `make model-broadband` |
-| target 2 on the same runs: cycles from reset until every later spur is below −70 dBFS | DOCSIS-like: 22,848,808 (window 328) at (16, 12), 3,343,728 (window 48) on seed 2, @D8_C70@ at (8, 12), @D4_C70@ at (4, 12); flat: @F16_C70@ at (16, 12), @F8_C70@ at (8, 12), @F4_C70@ at (4, 12); against 1,048,576 (see Known issues) | `make model-broadband` |
-| commit check on steady broadband traffic, model, W = 16, windows 1025 to the end of every run above | metric @METRIC@ per window, @ROLLBACKS_N@ rollbacks in @SETTLED_N@ windows, the check repeated @REPEATS@; no restart, no fault | `make model-broadband` |
+| target 1 with 3 dB to spare on broadband traffic that never repeats, model's closed loop from reset at W = 16, sweeps of eleven −1 dBFS tones every fourth window, plant seed 1 | DOCSIS-like band (−15 dBFS, 108 MHz to 1.794 GHz) at (16, 12), offsets' field at 4: below −73 dBFS from window 560, worst −75.51 dBFS over windows 1025 to 2048 and −75.18 dBFS over 2049 to 2432; the same on plant seed 2 with the skews and gains ramping at the specified drift from window 1: from window 272, worst −75.66 dBFS over 2049 to 2304. Flat band noise (−9 dBFS, 5 MHz to 1.8 GHz) at the reset fields, runs stopped near window 1750 when this version was submitted: below −73 dBFS from window 236 at (16, 12) and 116 at (8, 12) to their end (worst −78.81 and −77.93 dBFS after window 1024); at (4, 12) a spur of −72.84 dBFS near window 1340, then below −73 dBFS to the end. DOCSIS-like band at (8, 12) and (4, 12), offsets' field at 4, stopped near window 818: below −73 dBFS from windows 120 and 64 on (`doc/verification.rst`, "Broadband traffic") | `make model-broadband` |
+| target 2 on the same runs: cycles from reset until every later spur is below −70 dBFS | DOCSIS-like: 22,848,808 (window 328) at (16, 12), 3,343,728 (window 48) on seed 2, 1,114,576 (window 16) at (8, 12), 557,288 (window 8) at (4, 12); flat: 9,195,252 (window 132) at (16, 12), 4,179,660 (window 60) at (8, 12), 3,343,728 (window 48) at (4, 12); against 1,048,576 (see Known issues) | `make model-broadband` |
+| commit check on steady broadband traffic, model, W = 16, windows 1025 to the end of every run above | metric 191 ± 70 per window, 1 rollback in 5,923 windows, the check repeated 9 times; no restart, no fault | `make model-broadband` |
 | re-acquisition detectors on steady broadband traffic, model, W = 16, windows 2049 to 2432 | the 2^−4 average of the full-step updates peaks at 5.7 / 166 / 110 offset, gain and skew units on the DOCSIS-like band (6.3 / 161 / 141 on seed 2), against restart limits of 0, 512 and 512 | `make model-broadband` |
 | drift after settling, model, (16, 12), DOCSIS-like band, from window 2049 | ramps of 2.5 · 10^−5 ps and 1.5 · 10^−7 of gain a window, and of 10^−4 ps and 6 · 10^−7, for 384 windows: worst spur −75.17 and −74.10 dBFS (−75.18 dBFS without a ramp); a step of every skew by up to ±1 ps and every gain by up to ±0.5%: gains restarted at window 2064, skews at 2067, every spur below −70 dBFS again from window 2208, 160 windows after the step | `make model-broadband` (`docsis_16_12` and its branches) |
 | a step of the plant errors after settling, W = 12, restart limits scaled to the window | restart logged, every spur −73.0 dBFS four windows after the step; with the restart off the model reads −53.7 dBFS | `make test` (`restart`, `restart_none` and their top-level twins) |
@@ -272,7 +272,7 @@ runs).
 | synthesis of `sco_top`, (16, 12) | worst slack +44 ps on the estimate (met), 803,823 cells, 153,149 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 254,489 µm², 242 processor-seconds and 2.7 GB on 3 threads. Before buffering, 1175 endpoints below zero, worst −268.9 ps (total −82,201 ps), with the ports timed against the clocks of `doc/interface.rst` ("Port timing") | `make synth` |
 | synthesis of units alone | `sco_coef` met with 6 ps to spare (60,463 cells, with the remainders of the limits), `sco_health` met with 49 ps to spare (19,969 cells), `sco_solver` with 46 ps (41,682 cells), `sco_lutpool` with 60 ps (27,397 cells), `sco_stats` with 2 ps (380,868 cells) | `make synth SYNTH_TOP=<unit>` |
 | layout of the 8-lane, 4-channel, 10-bit build, this RTL, third run of this version | 260,759 cells after synthesis with the units kept as modules, 51,595 flip-flops, 38 macros placed in columns with their halo; every net routed (443,437), 0 router DRC violations, every port with a minimum and a maximum delay. Setup +36.4 ps and hold +86.2 ps at the slow corner, setup +816.7 ps and hold +12.1 ps at the fast corner, met, with a hold repair margin of 40 ps; 60,392 hold buffers at clock tree synthesis (at the repair's buffer limit) and 64,998 after global routing. The steps took 1,169 s on 2 threads, peak 4.4 GB. With a margin of 20 ps the first run of this version missed hold at the fast corner by 7.8 ps (3 endpoints, the table macros' write data), and a second hold repair after the clock tree left 5.0 ps (1 endpoint) and two unconnected period bits in the routed `sco_core` (Known issues) | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`), from a fresh build folder |
-| equivalence of the routed netlist of that build, unit by unit | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (1 to 11 s each, at most 0.4 GB), and `sco_datapath` and `sco_top` with the modules below them as boxes (1 s each), 13 proofs. `sco_core` with its eight units as boxes is NOT EQUIVALENT: in the routed netlist bits 15 and 2 of `period_i` of `sco_solver` and `sco_stats` are left unconnected, where the synthesized netlist connects them to the period of `sco_period` (Known issues). @EQ_LONG@ | `make pnr` (`pnr-equivalence`) |
+| equivalence of the routed netlist of that build, unit by unit | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (1 to 11 s each, at most 0.4 GB), and `sco_datapath` and `sco_top` with the modules below them as boxes (1 s each), 13 proofs. `sco_core` with its eight units as boxes is NOT EQUIVALENT: in the routed netlist bits 15 and 2 of `period_i` of `sco_solver` and `sco_stats` are left unconnected, where the synthesized netlist connects them to the period of `sco_period` (Known issues). `sco_solver` proved in 693 s (2.3 GB); `sco_stats` and `sco_skew` had no answer yet when this version was submitted (their budgets are 1,800 s each) | `make pnr` (`pnr-equivalence`) |
 | `sco_skew` of that build synthesized alone with its inner stages kept, as the flow of the second attempt did it | proved, 55,991 cells, 827 s and 1.7 GB on one thread with a budget of 2,400 s | the second attempt's `make pnr-units` (`PNR_UNITS=sco_skew PNR_THREADS=1 PNR_UNIT_BUDGET=2400`), run before the flow changed |
 | equivalence of the synthesized netlist of that build, unit by unit | proved on one thread: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (4 to 20 s each, at most 0.3 GB); no answer for `sco_solver` (900 s budget) or `sco_skew` (1,490 s, 5,204 points open); `sco_stats` and the levels were not run on it | `make pnr-units` (its proofs, `pnr-equivalence` with `PNR_EQ_NETLISTS=synthesized`, on the netlist of `make pnr`) |
 | gate-level test: the synthesized netlist of that build from an unknown state, with the kit's cell models and the project's macro models, against the model's vectors of `top_identity` at 8 lanes | 1488 checks passed, 0 failed | `make pnr-gates` on the netlist of `make pnr` |
@@ -280,7 +280,7 @@ runs).
 | solver table program, worst case from the microcode | 62,583 (N = 10), 249,975 (N = 12) and 999,543 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
 | solver window program, worst case from the microcode | done by solve slot cycle 3376 (M = 16), 2105 (M = 8), 1477 (M = 4) against 3583, with 16·M port stalls assumed | `rtl/gen/sco_solver_ucode_gen.py`, checked by an assertion in every `make test` run |
 | interleaving spurs with exact coefficients and no loop, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −70.1 dBFS (M = 16 and 8), −68.8 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
-| `.ci/run` on a clean clone | at commit `11f2874`, whose code is this version's (the commits after it change the README only), on eight cores: 29 min 36 s, 221 processor-minutes by `time`; lint 12 of 12, model tests 586 passed (4 skipped on purpose, 7 expected failures), 435 testbench runs passed and 0 failed, elab 6 of 6, formal 7 of 7, coverage 218 passed (lines 923 of 924, branches 1151 of 1160), mutants 29 of 29. Two cores: see Known issues | `.ci/run` |
+| `.ci/run` on a clean clone | at commit `11f2874`, the code of the version before (this version changes the reset of `MU_SHIFT_MAX`, three model tests, the layout's settings and the documents), on eight cores: 29 min 36 s, 221 processor-minutes by `time`; lint 12 of 12, model tests 586 passed (4 skipped on purpose, 7 expected failures), 435 testbench runs passed and 0 failed, elab 6 of 6, formal 7 of 7, coverage 218 passed (lines 923 of 924, branches 1151 of 1160), mutants 29 of 29. On this version's code the model tests passed (585, and the one test that described the old reset of the offsets, replaced by two that pass), and so did the RTL tests its changes touch (`restart`, `restart_none`, `degraded_release`, `check_repeat_rollback`, `check_repeat_confirm`, `shadow_bad_rollback`, `coef_reacquire`, `dead_broadband`, `dead_broadband_converged`, `dead_with_interferer`, `top_regs`, `top_regs_random` under Verilator, 16 runs); its clean-clone run on two cores had not finished when it was submitted (Known issues) | `.ci/run`, `make model-test`, `dv/run_tests.py --only` |
 
 ### Long runs
 
@@ -402,10 +402,15 @@ Misses, each listed with its best figure:
   and on seed 2 with the specified drift −75.66 dBFS; both runs had the
   offsets' field at 4, before its reset became 7. The flat band noise with
   the offsets at 4 left offset spurs of up to −69.35 dBFS after window 1024,
-  which set their reset to 7. Not shown to the stated window: the flat runs
-  at the reset fields, (16, 12) @F16_73@, (8, 12) @F8_73@ and (4, 12)
-  @F4_73@, and the DOCSIS-like runs at (8, 12) @D8_73@ and (4, 12) @D4_73@,
-  all stopped for lack of processor time. The 4-way build's own floor on
+  which set their reset to 7. Not shown to the stated window, because the
+  runs were stopped when this version was submitted: the flat runs at the
+  reset fields, below −73 dBFS from window 236 at (16, 12) and from window 116
+  at (8, 12) to their end near window 1750 (worst −78.81 and −77.93 dBFS after
+  window 1024), and the DOCSIS-like runs at (8, 12) and (4, 12), with the
+  offsets at 4, below −73 dBFS from windows 120 and 64 to their end near
+  window 818. The flat run at (4, 12) came closest to the limit, with a spur
+  of −72.84 dBFS near window 1340, after its step had reached 1/1024, and was
+  below −73 dBFS from there to its end near window 1760. The 4-way build's own floor on
   tones is −73.64 dBFS (`target_spur_4way`), so 3 dB of margin is not
   expected there. One seed per build and kind, besides seed 2 at (16, 12).
   The long tests `broadband_docsis` and `broadband_flat` (128 windows) stay
@@ -415,10 +420,10 @@ Misses, each listed with its best figure:
   6 · 10^−7 a window is an estimate from the lag.
 - Target 2 on broadband traffic. The cycles from reset until every later
   spur stays below −70 dBFS are 22,848,808 on the DOCSIS-like band at
-  (16, 12) (window 328), 3,343,728 on seed 2, @D8_C70@ at (8, 12) and
-  @D4_C70@ at (4, 12), and on the flat band noise @F16_C70@, @F8_C70@ and
-  @F4_C70@, against 1,048,576 (16 windows). Every figure above 16 windows is a
-  miss of target 2 on that traffic: the step schedule averages the random
+  (16, 12) (window 328), 3,343,728 on seed 2, 1,114,576 (window 16) at (8, 12) and
+  557,288 (window 8) at (4, 12), and on the flat band noise 9,195,252 (window 132), 4,179,660 (window 60) and
+  3,343,728 (window 48), against 1,048,576. Every figure above that is a miss of target 2 on that
+  traffic, so only the DOCSIS-like band at (4, 12) meets it: the step schedule averages the random
   part of broadband statistics over hundreds of windows. Target 2 on tone and
   multitone traffic is unchanged and met.
 - Repeating broadband records. Band noise that repeats every 2^17 samples
@@ -449,7 +454,7 @@ Misses, each listed with its best figure:
   unit is proved against its RTL, and each level with the modules below it
   as black boxes (`doc/verification.rst`, "Layout and equivalence"). The
   reset synchronizer is a unit of its own, and in its proof both flip-flops,
-  `sync_q[1]` included, have their partners. On the layout of this RTL 13 of the 17 proofs pass (eleven units, `sco_datapath` and `sco_top`), `sco_core` fails (below), and @EQ_LONG2@ On the layout of the version before, `sco_solver` and `sco_stats` ended without an answer (1,788 s with 198 points open, and 1,202 s); on the synthesized netlist of the whole design it had no answer after 1,490 s on one thread (5,204 points open), where synthesized alone with its inner stages kept, as the second attempt's flow did, it was proved in 827 s. Its fill sums are proved equal to those of release 1.0 at (16, 12) (`make skew-equivalence`). In the proof of `sco_core` the output `status_o[3]` has no driver in the routed netlist, because its only reader, `sco_regs`, does not read it; the proof connects it as the synthesized netlist does, and that the reader ignores it was checked by hand, not by the flow. The synthesis stages
+  `sync_q[1]` included, have their partners. On the layout of this RTL 13 of the 17 proofs pass (eleven units, `sco_datapath` and `sco_top`), `sco_core` fails (below), and `sco_solver` is now proved (693 s); `sco_stats` and `sco_skew` had no answer yet when this version was submitted. On the layout of the version before, `sco_solver` and `sco_stats` ended without an answer (1,788 s with 198 points open, and 1,202 s); on the synthesized netlist of the whole design it had no answer after 1,490 s on one thread (5,204 points open), where synthesized alone with its inner stages kept, as the second attempt's flow did, it was proved in 827 s. Its fill sums are proved equal to those of release 1.0 at (16, 12) (`make skew-equivalence`). In the proof of `sco_core` the output `status_o[3]` has no driver in the routed netlist, because its only reader, `sco_regs`, does not read it; the proof connects it as the synthesized netlist does, and that the reader ignores it was checked by hand, not by the flow. The synthesis stages
   do not serve as hints for one unit (the checker leaves out the ladder of
   the whole design as too large), and the earlier proofs of `sco_solver` and
   `sco_skew` had the stages of the unit synthesized alone; giving each large
@@ -475,22 +480,21 @@ Misses, each listed with its best figure:
   for 43,243 endpoints), largely because the 50 ps clock uncertainty also
   applies to hold, and global routing's repair adds 64,998 more.
 - CI time on two cores. CI must finish within 90 minutes on a machine
-  pinned to two cores, and does not. A clean clone of this version's code
-  before the layout and README merges, pinned to two cores with the other
-  six busy, had passed `make lint` (12 of 12), `make formal` (7 of 7) and
-  `make elab` (6 of 6) and finished 114 of the about 405 testbench runs of
-  `make test`, with most of the 42 Verilator builds, after 66 minutes, when
-  the machine's disk filled and the run failed; at that pace the whole run
-  needs several hours on two cores. It was not repeated. The last complete
-  clean-clone run, on the version before, took 55 minutes 41 seconds on eight
-  loaded cores and 290 processor-minutes by its own count. Cuts in this
-  version: the top-level vectors come from one run of the core model instead
-  of two (the same files byte for byte, 36% to 52% less processor time for
-  that step, about 10 to 16 processor-minutes of `make ci`), and the slang
-  step of `make lint` on (16, 12) went from 77.5 s of processor time to
-  4.6 s. The builds (about 45 processor-minutes as recorded, about twice
-  that without the compiler cache of a warm machine) and the simulator and
-  Verilator runs (about 88) are what is left to cut.
+  pinned to two cores, and this has not been shown. A clean clone of this
+  version's code with an added cut (every simulator run held on one
+  processor, on a branch of its own), pinned to two cores with `taskset`
+  while the other six ran the long model runs, two layouts and other work
+  (load average near 30), had passed `make lint` (12 of 12), `make formal`
+  (7 of 7) and `make elab` (6 of 6) and was still in `make test` after
+  110 minutes, so the run says nothing of an idle two-core machine
+  except that it is not fast. The version before had finished 114 of the
+  about 405 testbench runs after 66 minutes on two cores with the other six
+  busy. On eight cores `.ci/run` passed in 29 min 36 s with 221
+  processor-minutes (Measured results), about 110 minutes of two cores'
+  time without any loss to scheduling, which is over the limit. The builds
+  (about 45 processor-minutes with a warm compiler cache, about twice that
+  without) and the simulator and Verilator runs (about 88) are what is left
+  to cut.
 
 Calibration limits, each stated in the specification with a test that shows
 it:
