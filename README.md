@@ -347,7 +347,7 @@ testbench. Spurs and DNL are measured on the core-level runs only.
 | `case1_broadband` | (16, 12) | flat traffic to 1.8 GHz for 16 windows from reset, nothing excluded (DR-14) | passed in the first round (Measured results), not repeated | `make test-long` |
 | `top_case1_broadband` | (16, 12) | the scenario above at `sco_top` | passed, 3,347,274 checks | `make test-long` |
 | `case1_broadband_spurs` | (16, 12) | target 1 after broadband traffic whose band noise repeats every 2^17 samples (listed known issue) | fails as listed (known issue), bit for bit with the model on both simulators (3,344,574 checks), worst interleaving spur −43.13 dBFS after the last window | `make test-long` | fails as listed (known issue), bit for bit with the model on Verilator (3,344,578 checks), worst interleaving spur −43.12 dBFS after the last window (1799.8 MHz, image at 600.2 MHz). The simulator's run was not repeated |
-| `case1_broadband_line_free` | (16, 12) | target 1 after broadband traffic with no line on k·fs/(2M) (listed known issue) | fails as listed (known issue), bit for bit with the model on both simulators (3,344,578 checks), worst interleaving spur −58.83 dBFS after the last window | `make test-long` |
+| `case1_broadband_line_free` | (16, 12) | target 1 after broadband traffic with no line on k·fs/(2M) (listed known issue) | fails as listed (known issue), bit for bit with the model on both simulators (3,344,578 checks), worst interleaving spur −58.83 dBFS after the last window | `make test-long` | fails as listed (known issue), bit for bit with the model on Verilator (3,344,578 checks), worst interleaving spur −58.81 dBFS after the last window (1799.8 MHz, image at 999.8 MHz). The simulator's run was not repeated |
 | `broadband_docsis` | (16, 12) | 128 windows from reset on the DOCSIS-like band that never repeats, tone sweeps over the last eight (listed known issue) | not run; the model's figures at windows 120 to 128 read −66.1 to −66.6 dBFS | `make test-long` |
 | `broadband_flat` | (16, 12) | the same on flat band noise at −9 dBFS (listed known issue) | not run; the model's figures read −69.5 to −70.6 dBFS | `make test-long` |
 | `case2_tone400` | (16, 12) | a −1 dBFS tone at 400 MHz + 20 Hz for 40 windows excludes nothing, then a dead channel under the multitone is excluded (DR-15, DR-19) | passed in the first round (Measured results), not repeated | `make test-long` |
@@ -409,13 +409,13 @@ Misses, each listed with its best figure:
   with lines on k·fs/M leaves −43.12 dBFS on the RTL of commit `9078278`
   (`case1_broadband_spurs`, −43.13 dBFS on release 1.0) and −45.99 dBFS on
   the RTL of release 1.0 (`case4_gaussian_spurs`), and band noise that
-  repeats every 2^24 samples −58.83 dBFS after 16 windows on the RTL of
-  release 1.0 (`case1_broadband_line_free`), because the loop commits the
+  repeats every 2^24 samples −58.81 dBFS after 16 windows at commit
+  `9078278` (`case1_broadband_line_free`, −58.83 dBFS on release 1.0),
+  because the loop commits the
   per-channel bias of the repeated record, which no check on the window sums
   can tell from a mismatch (`doc/estimators.rst`, "Broadband and repeating
   traffic"). They stay long tests listed as known issues, and
-  `case4_gaussian_spurs` and `case1_broadband_line_free` were not run again
-  with the new schedule.
+  `case4_gaussian_spurs` was not run again with the new schedule.
 - Equivalence in `make pnr`, third attempt. The routed netlist is now
   proved unit by unit: synthesis and layout keep every unit and the levels
   `sco_datapath` and `sco_core` as modules with the ports of their RTL, each
