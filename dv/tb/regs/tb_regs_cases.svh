@@ -1182,7 +1182,7 @@
   task automatic case_config();
     cfg_reg_t regs[6];
     regs = '{
-        '{16'h0088, 12, 32'h884},
+        '{16'h0088, 12, 32'hAA7},
         '{16'h0120, 4, 32'd5},
         '{16'h0124, 3, 32'd4},
         '{16'h0128, 15, 32'd0},
@@ -1196,8 +1196,8 @@
       check(cfg_field(cfg_o, regs[index].address) === regs[index].reset,
             $sformatf("configuration port %h after reset", regs[index].address));
     end
-    check(cfg_o.mu_shift_max[0] == 4'd4 && cfg_o.mu_shift_max[1] == 4'd8
-          && cfg_o.mu_shift_max[2] == 4'd8, "MU_SHIFT_MAX fields by kind after reset");
+    check(cfg_o.mu_shift_max[0] == 4'd7 && cfg_o.mu_shift_max[1] == 4'd10
+          && cfg_o.mu_shift_max[2] == 4'd10, "MU_SHIFT_MAX fields by kind after reset");
     read_expect(16'h0004, 32'h0000_0101, "register map version 1.1");
 
     // any value of the field width, the bits above it read zero
