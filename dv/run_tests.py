@@ -2,6 +2,8 @@
 """Builds and runs the testbenches listed in dv/tests/tests.toml."""
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import functools
 import hashlib
 import os
@@ -12,6 +14,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 import tomllib
@@ -44,6 +47,15 @@ COVERAGE_DIR = BUILD / "coverage"
 FAILING_CHECK = re.compile(r"^FAIL |^\s*\d+ passed, [1-9]\d* failed|assertion \S+ failed|"
                            r"watchdog expired|watchdog: \d+ cycles|: FAILED, ",
                            re.MULTILINE | re.IGNORECASE)
+
+# A simulator run keeps a second thread busy beside its simulation thread. Left free to take a
+# processor of its own, that thread cost a third more processor time than with the run held on
+# one processor. Each simulator run is therefore held on one processor, a free one where a lock
+# file shows one, since the mutants run several copies of this script at once.
+PROCESSORS = sorted(os.sched_getaffinity(0))
+HELD = {processor: 0 for processor in PROCESSORS}
+HELD_LOCK = threading.Lock()
+HELD_FILES = pathlib.Path(tempfile.gettempdir()) / f"sco_processors_{os.getuid()}"
 
 TIMES = []
 TIMES_LOCK = threading.Lock()
@@ -124,6 +136,35 @@ def watch(log, pattern, finished, kill):
             if pattern.search(tail):
                 kill("stopped at the first failing check")
                 return
+
+
+@contextlib.contextmanager
+def one_processor():
+    if len(PROCESSORS) < 2 or not shutil.which("taskset"):
+        yield []
+        return
+    HELD_FILES.mkdir(exist_ok=True)
+    chosen, handle = None, None
+    with HELD_LOCK:
+        for processor in sorted(PROCESSORS, key=lambda each: HELD[each]):
+            handle = open(HELD_FILES / str(processor), "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                chosen = processor
+                break
+            except OSError:
+                handle.close()
+                handle = None
+        if chosen is None:
+            chosen = min(PROCESSORS, key=lambda each: HELD[each])
+        HELD[chosen] += 1
+    try:
+        yield ["taskset", "-c", str(chosen)]
+    finally:
+        with HELD_LOCK:
+            HELD[chosen] -= 1
+            if handle is not None:
+                handle.close()
 
 
 def write_times():
@@ -303,8 +344,9 @@ def run_one(test, build, simulator, built, seed, folders):
     # a testbench writes its log through a buffer, so the failing check would show only at the end
     if OPTIONS.stop_at_failure:
         command = ["stdbuf", "-oL", "-eL"] + command
-    status = run(command, log, timeout=test.get("timeout", 1800),
-                 stop=FAILING_CHECK if OPTIONS.stop_at_failure else None, level=level)
+    with one_processor() if simulator == "sim" else contextlib.nullcontext([]) as hold:
+        status = run(hold + command, log, timeout=test.get("timeout", 1800),
+                     stop=FAILING_CHECK if OPTIONS.stop_at_failure else None, level=level)
     ok, detail = judge(log)
     if status != 0:
         ok, detail = False, f"exit {status}, {detail}"
