@@ -56,7 +56,7 @@ table with its line, see Known issues). Listed as misses, each with its best
 figure (Known issues): target 2 on broadband traffic; the equivalence of
 the reduced layout, where the routed `sco_core` is not equivalent (two
 period bits unconnected at the solver and statistics units) and `sco_solver`,
-`sco_stats` and `sco_skew` have no answer; and the CI time on two cores (not yet shown within 90 minutes). The reduced layout of
+`sco_stats` and `sco_skew` have no answer; and the CI time on two cores (stopped unfinished at 95 minutes, against 90). The reduced layout of
 this RTL meets timing at both corners, and its gate-level test and reset
 check pass. No known issue loses,
 duplicates or misplaces a sample or frame, and none hangs the block. The
@@ -480,21 +480,20 @@ Misses, each listed with its best figure:
   for 43,243 endpoints), largely because the 50 ps clock uncertainty also
   applies to hold, and global routing's repair adds 64,998 more.
 - CI time on two cores. CI must finish within 90 minutes on a machine
-  pinned to two cores, and this has not been shown. A clean clone of this
-  version's code with an added cut (every simulator run held on one
-  processor, on a branch of its own), pinned to two cores with `taskset`
-  while the other six ran the long model runs, two layouts and other work
-  (load average near 30), had passed `make lint` (12 of 12), `make formal`
-  (7 of 7) and `make elab` (6 of 6) and was still in `make test` after
-  110 minutes, so the run says nothing of an idle two-core machine
-  except that it is not fast. The version before had finished 114 of the
-  about 405 testbench runs after 66 minutes on two cores with the other six
-  busy. On eight cores `.ci/run` passed in 29 min 36 s with 221
-  processor-minutes (Measured results), about 110 minutes of two cores'
-  time without any loss to scheduling, which is over the limit. The builds
-  (about 45 processor-minutes with a warm compiler cache, about twice that
-  without) and the simulator and Verilator runs (about 88) are what is left
-  to cut.
+  pinned to two cores, and it does not. A clean clone of this version,
+  with every process of `.ci/run` held on two processors by `taskset` and
+  every other process of the machine held off them, was stopped after
+  95 minutes: `make lint` (12 of 12), `make elab` (6 of 6) and
+  `make formal` (7 of 7) had passed, and `make test` had written 285 of
+  its 435 run logs, none of them failing, with the vector generation, the
+  coverage step and the mutants still to come. At that pace the rest
+  would take more than another hour (an estimate, not run to the end). Holding each simulator run
+  on one processor (this version) cut the simulator's processor time by
+  about 30% and is not enough. The rest to cut is the Verilator builds
+  (about 45 processor-minutes with a warm compiler cache, about twice
+  that in a clean clone), the vector generation of the model, which runs
+  for every top-level scenario and build of a clean clone, and the
+  scenarios that run under both simulators.
 
 Calibration limits, each stated in the specification with a test that shows
 it:
