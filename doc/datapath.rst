@@ -311,6 +311,13 @@ They are in the generated package ``sco_taps_pkg``. For a stream *u*::
 
    D(u)[m]      = Σ_{k=1..7} h[k] · (u[m+k] − u[m−k])
    C(τ, u)[m]   = rnd(τ · rnd(D(u)[m], 10), 20)
+   E(u)[m]      = u[m−1] − 2 · u[m] + u[m+1]
+   Q(σ, u)[m]   = rnd(σ · E(u)[m], 18)
+
+The square term of a channel is
+σ = rnd(τ · τ, 15), which is τ²/2 in units of Ts² · 2^−18 and lies between 0
+and 32,768. It is formed from the skew of the same generation, so
+``bypass.skew`` gives σ = 0 as well.
 
 The correction runs in two passes over the ogain output *y*. Samples of a
 frame that is not valid are taken as zero (*v*), so a gap contributes zero
@@ -328,7 +335,7 @@ enter the derivative of every sample within seven places of it::
              valid, z1[m] otherwise
    x[m]    = w[m] when the channel of m is excluded and its frame is
              valid, y[m] otherwise
-   z[m]    = sat16(x[m] − C(τ_m, w1)[m])
+   z[m]    = sat16(x[m] − C(τ_m, w1)[m] − Q(σ_m, w1)[m])
 
 The weights g[k] are the Lagrange midpoint weights of degree seven in units
 of 2^−8 (205, −102, 29 and −4, which sum to one half). The interpolation
@@ -337,8 +344,8 @@ of the two nearest neighbors would be 44 % off. F1 is the same
 interpolation, saturated to the range of *z1* (−83,129 to 83,128) in place of
 ``sat16``.
 
-τ_m is the skew of the channel of sample *m* in the generation of the frame
-that holds *m*. The channel of a sample is taken from the lane map of its
+τ_m and σ_m are the skew and the square term of the channel of sample *m* in
+the generation of the frame that holds *m*. The channel of a sample is taken from the lane map of its
 frame, and the exclusion mask is ``excluded_i`` registered once in the skew
 unit, so a frame presented at the converter port in cycle *c* is filled with
 the mask that ``excluded_i`` holds in cycle *c* + 9. A window in which the
@@ -353,10 +360,16 @@ the sample range. The second pass takes the derivative of the once-corrected
 stream, which removes the images that the skewed neighbors put into the
 derivative. With skews alternating between +4 and −4 ps on half of the
 channels and exact skew coefficients, a single pass leaves an interleaving
-spur near −56 dBFS for a tone at 1.8 GHz, and two passes about −70 dBFS. The residual of two passes is
-the second-order term τ²ω²/2, a gain error that grows with frequency. The gain
-loop absorbs it at the frequency it adapts on, and with fixed coefficients it
-limits the spurs that some skew patterns reach near 1.8 GHz.
+spur near −56 dBFS for a tone at 1.8 GHz, and two first-order passes about
+−70 dBFS. What two first-order passes leave is the second-order term of the
+sample's own skew, τ²ω²/2, a gain error of the skewed channels that grows with
+frequency. The gain loop would absorb it only at the frequency it adapts on,
+so the second pass also subtracts σ times the second difference of the
+once-corrected stream. The second difference is 6 % short of the second
+derivative at 0.14 fs (1.8 GHz), which leaves the term about 24 dB lower, and
+the same pattern with exact coefficients then reads near −80 dBFS at 1.8 GHz.
+The second difference of *w1* lies within ±332,516 (20 bits) and Q within
+±41,565 (17 bits).
 
 Each pass needs the seven samples after *m*, so lanes 25 to 31 wait for the
 next frame and each pass costs one frame of look-ahead. When a token passes,
