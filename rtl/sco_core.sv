@@ -449,7 +449,6 @@ module sco_core
   logic [  NUM_FAULTS-1:0] fault_q;
   logic [NUM_CHANNELS-1:0] excluded_q;
   logic                    verdict_done_q;
-  logic                    overrun_q;
   logic                    sw_verify_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -457,13 +456,11 @@ module sco_core
       fault_q        <= '0;
       excluded_q     <= '0;
       verdict_done_q <= 1'b0;
-      overrun_q      <= 1'b0;
       sw_verify_q    <= 1'b0;
     end else begin
       fault_q        <= fault;
       excluded_q     <= excluded;
       verdict_done_q <= verdict_o.done;
-      overrun_q      <= overrun_o;
       if (verify_start_i && tbl_ready) begin
         sw_verify_q <= 1'b1;
       end else if (solver_verify_start && tbl_ready || spare_status_o.done) begin
@@ -487,7 +484,7 @@ module sco_core
     irq_event_o[IRQ_VERIFY_DONE] = spare_status_o.done && sw_verify_q;
     irq_event_o[IRQ_HIST_DONE] = hist_run.done && hist_run.capture;
     irq_event_o[IRQ_APPLIED] = sw_taken_o;
-    irq_event_o[IRQ_OVERRUN] = overrun_o && !overrun_q;
+    irq_event_o[IRQ_OVERRUN] = overrun_o;
   end
 
 

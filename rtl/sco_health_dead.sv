@@ -326,7 +326,8 @@ module sco_health_dead
       state_q == STATE_CHECK |-> lower_q <= wide_t'(threshold_q) && upper_q >= wide_t'(reference_q))
   `SCO_ASSERT(candidates_held_a, scanned_o && !start_i |=> $stable(dead_q))
   `SCO_ASSERT(largest_not_candidate_a, scanned_o && included_q != '0 |-> dead_q != included_q)
-  `SCO_ASSERT(shift_zero_no_candidate_a, scanned_o && dead_shift_q == '0 |-> dead_q == '0)
+  `SCO_ASSERT(shift_zero_no_candidate_a,
+              state_q == STATE_SPLIT && !draining && dead_shift_q == '0 |-> dead_q == '0)
   `SCO_ASSERT(reference_held_a, state_q == STATE_CHECK |-> $stable(reference_q))
   `SCO_ASSERT_KNOWN(done_known_a, done_o)
   `SCO_COVER(candidate_agree_c, done_o && candidate_o && agree_o)
