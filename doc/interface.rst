@@ -395,11 +395,13 @@ issued in the previous 29 cycles) and no decision point falls in that cycle
 or the 29 cycles after it. One token carries every software change that is
 waiting when it issues, and it carries the ``CTRL`` bypass bits as they are
 in that cycle. The token issues at most 90 cycles after the write that
-requested it, or 6M + 159 cycles for a shadow commit, whose limits run
-first (see :doc:`core`), and ``IRQ_RAW.APPLIED`` is set when it issues. A
-shadow commit takes the limiters from the solver, so the decision point of a
-solve slot in which a ``CMD.COMMIT`` request waited at or after cycle 3584
-commits no proposal, even when adaptation runs again by then.
+requested it, and ``IRQ_RAW.APPLIED`` is set when it issues. The limits of a
+shadow commit run first (see :doc:`core`), and the commit and every change
+that waits while they run issue together, at most 22M + 445 cycles after the
+``CMD.COMMIT`` write. A shadow commit takes the limiters from the solver, so
+the decision point of a solve slot in which a ``CMD.COMMIT`` request waited
+at or after cycle 3584 commits no proposal, even when adaptation runs again by
+then.
 
 A commit request (``CMD.COMMIT`` or ``SPARE_CMD.COMMIT``) that still waits
 for its token is cancelled when adaptation starts to run or freeze is
