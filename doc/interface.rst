@@ -291,7 +291,8 @@ Interrupt
 ``IRQ_RAW & IRQ_ENABLE`` is set in cycle *c*. It is a level and stays high
 until software clears the raw bits or their enables. Every raw bit is set by
 the hardware event named in `Interrupt registers`_ and cleared only by
-writing 1 to it.
+writing 1 to it. A raw bit whose event is the rise of a ``FAULT`` or
+``EXCLUDE`` bit is set in the cycle after that bit rises.
 
 Reset
 -----
@@ -428,7 +429,9 @@ Access types:
   carried it out, and writing 0 leaves it.
 
 Reset values are given for the default build. Fields sized by the build are
-given with their general width.
+given with their general width. A register that a hardware event changes
+shows the change from the cycle after the event, with the event cycles of
+:doc:`core`.
 
 .. list-table::
    :header-rows: 1
@@ -1583,7 +1586,8 @@ clears every RAM and then counts 2^RUN_LOG2 samples of channel
      - ``BUSY``
      - RO
      - 0
-     - a capture is in progress
+     - a capture is in progress. It falls with the update of ``DONE`` and
+       ``ABANDONED``, in the cycle after the capture's done pulse
    * - 0x288
      - ``HIST_ADDR``
      - 19:16
@@ -1642,10 +1646,11 @@ clears every RAM and then counts 2^RUN_LOG2 samples of channel
      - distinct codes hit
 
 The five records at 0x290 to 0x2A0 describe the last run or capture that
-ended, over the lanes of its channel. Each ``HIST_DATA`` read increments
-``HIST_ADDR.CODE``, which wraps to 0. ``START`` is refused with PSLVERR while
-the solver owns the RAMs, while ``STATUS.HIST_BUSY`` is set, or with a
-``CHAN`` of M or more. ``HIST_DATA`` is refused while the solver owns the RAMs
+ended, over the lanes of its channel. They take their new values in the cycle
+of the done pulse, one cycle before ``HIST_STATUS``. Each ``HIST_DATA`` read
+increments ``HIST_ADDR.CODE``, which wraps to 0. ``START`` is refused with
+PSLVERR while the solver owns the RAMs, while ``STATUS.HIST_BUSY`` is set, or
+with a ``CHAN`` of M or more. ``HIST_DATA`` is refused while the solver owns the RAMs
 or ``STATUS.HIST_BUSY`` is set, since the counting pipeline then uses the read
 port. This includes the cycle after a run that a change of ownership
 abandoned, in which software already owns the RAMs. After a run of the table loop
