@@ -535,16 +535,16 @@ of the channel's new set. The old set becomes the spare and holds the
 channel's previous table, so the coefficient unit asserts the spare lock
 (``spare_lock_i``) in the cycle in which it issues the token of the swap and
 holds it until the swap is confirmed. A rollback token moves the spare back,
-and the lock is then held for 32 more cycles, until that token has passed the
-table read stage. A swap that is confirmed when its token issues also holds
-the lock for those 32 cycles. No writer therefore meets the 32 cycles after a
-token that moves the spare set. A locked spare refuses writes from the table
-program and from the APB alike, and the table program waits while the spare
-is locked. The writer tag, the clearing of the spare and the verify pass
-follow :doc:`datapath`. The coefficient unit clears the spare
-(``spare_clear_i``) when ownership changes, when the table program is aborted
-and when a waiting table is dropped, and a set written by two writers is
-never verified.
+and the lock is then held in the token's cycle and the 31 cycles after it,
+until that token has passed the table read stage. A swap that is confirmed
+when its token issues also holds the lock for those 32 cycles. No writer
+therefore meets a token that moves the spare set or the 31 cycles after it. A
+locked spare refuses writes from the table program and from the APB alike, and
+the table program waits while the spare is locked. The writer tag, the
+clearing of the spare and the verify pass follow :doc:`datapath`. The
+coefficient unit clears the spare (``spare_clear_i``) when ownership changes,
+when the table program is aborted and when a waiting table is dropped, and a
+set written by two writers is never verified.
 
 A channel's refresh is queued when its table is retired, and the queue entry
 is cleared when a table for that channel is confirmed. A queued channel is not

@@ -238,16 +238,16 @@ a change of the spare set is dropped, and the tag ends as ``WRITER_NONE``.
 A token that moves the spare set changes the target of the port while the
 token frame passes the table read stage, so a request in the 32 cycles after
 such a token has no defined target. The coefficient unit asserts
-``spare_lock_i`` in the cycle in which it issues the token of a table swap,
-or earlier for a software commit of the spare, and holds it until the swap is
+``spare_lock_i`` in the cycle in which it issues the token of a table swap, or
+earlier for a software commit of the spare, and holds it until the swap is
 confirmed. After a rollback token, which moves the spare back, it holds the
-lock for 32 more cycles, until that token has passed the table read stage. A
-swap that is confirmed in the cycle of its own token is held locked for the
-same 32 cycles. The lock therefore covers every span in which the spare set
-moves. A write in that span is refused like any other write to a locked
-spare, and neither the calibration logic nor the register file starts a read
-or a verify pass while the spare is locked. No request therefore meets a
-moving spare set.
+lock in the token's cycle and the 31 cycles after it, until that token has
+passed the table read stage. A swap that is confirmed in the cycle of its own
+token is held locked for the same 32 cycles. The lock therefore covers every
+span in which the spare set moves. A write in that span is refused like any
+other write to a locked spare, and neither the calibration logic nor the
+register file starts a read or a verify pass while the spare is locked. No
+request therefore meets a moving spare set.
 
 ``verify_start_i`` starts a verify pass when ``tbl_ready_o`` is high. A pass
 with tag ``WRITER_NONE`` or ``WRITER_MIXED`` reports ``VERIFY_WRITER`` in the

@@ -376,14 +376,14 @@ taken when ownership changes. The solver's requests and the APB's pass
 through one table port in the order they are issued, so a solver write that
 the port has taken is written before the first APB write.
 
-A locked spare refuses every writer, whoever owns it. The lock is asserted
-in the cycle in which the token of a table swap issues, or earlier when an
+A locked spare refuses every writer, whoever owns it. The lock is asserted in
+the cycle in which the token of a table swap issues, or earlier when an
 accepted ``SPARE_CMD.COMMIT`` requested the swap, and it is held until the
 swap is confirmed. After a rollback token, and after a swap that is confirmed
-when its token issues, it is held for 32 more cycles, because the table port
-has no defined target until that token has passed the table read stage (see
-:doc:`datapath`). An access to the spare therefore never meets a moving spare
-set and never waits for one.
+when its token issues, it is held in the token's cycle and the 31 cycles after
+it, because the table port has no defined target until that token has passed
+the table read stage (see :doc:`datapath`). An access to the spare therefore
+never meets a moving spare set and never waits for one.
 
 Generation tokens from software
 -------------------------------
@@ -1488,10 +1488,10 @@ Each ``SPARE_WDATA`` write and each ``SPARE_RDATA`` read increments
 written or read in 2^(N−1) accesses. While the spare is locked (see
 `Ownership`_), a ``SPARE_WDATA`` write, a ``SPARE_RDATA`` read and a
 ``SPARE_CMD`` write with ``VERIFY`` or ``CLEAR`` end with PSLVERR, change
-nothing and leave ``PAIR`` as it was. The lock covers the 32 cycles after
-every token that moves the spare set, so no access waits for one. An access
-that arrives during a verify pass waits for the pass to end. A pair that has
-not been written since power-up reads back an undefined value.
+nothing and leave ``PAIR`` as it was. The lock covers the cycle of every token
+that moves the spare set and the 31 cycles after it, so no access waits for
+one. An access that arrives during a verify pass waits for the pass to end. A
+pair that has not been written since power-up reads back an undefined value.
 
 The rules of the writer tag and of the verify pass are those of
 :doc:`datapath`. ``TAG`` reads 0 for no writer (``WRITER_NONE``), 1 for the
@@ -1849,8 +1849,8 @@ meets a hardware event when both act at the same edge.
    * - APB access to the spare and a verify pass
      - The access waits for the pass to end.
    * - APB access to the spare and a token that moves the spare set
-     - The spare is locked from that token, or earlier, until at least 32
-       cycles after it, so a write, a read, ``VERIFY`` and ``CLEAR`` end with
+     - The spare is locked from that token, or earlier, through at least the
+       31 cycles after it, so a write, a read, ``VERIFY`` and ``CLEAR`` end with
        PSLVERR (see `Spare table set`_).
    * - ``SPARE_CMD.CLEAR`` and a verify pass
      - The clear takes effect at once, and the pass ends at its usual time
