@@ -218,7 +218,9 @@ These rules settle what :doc:`calibration` leaves to the implementation:
   the acquisition counts, so an adaptation start in that cycle clears both
   before the limits take them. An adaptation start in cycles 3585 to *d* − 1
   clears them when it happens, and the decision point then writes the
-  remainders of its limits over the cleared ones.
+  remainders of its limits over the cleared ones. An adaptation start in cycle
+  *d* − 1 leaves every acquisition count at zero, whatever the decision point
+  confirms.
 * A rollback clears every remainder at its decision point, and a restart
   clears the remainders of its kind after the decision point's own action.
 * The consecutive rollback count saturates at 15, and ``fault_rollbacks`` is
