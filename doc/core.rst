@@ -120,11 +120,13 @@ All times are solve slot cycles, counted by ``period_t.count``.
    * - 3584
      - the solver raises the arithmetic fault of a window program that met an
        exception, or that is still running, and drops its proposal. A window
-       program whose adaptation stopped before this cycle is aborted, done or
-       not, and leaves no proposal
+       program is aborted, done or not, and leaves neither a proposal nor an
+       arithmetic fault when adaptation does not run in some cycle from 128 to
+       3583
    * - 3584 to 4094
-     - the coefficient unit limits the proposal, with the acquisition counts
-       and the remainders as they stand in cycle 3584
+     - the coefficient unit limits the proposal when adaptation runs in cycle
+       3584, with the acquisition counts and the remainders as they stand in
+       that cycle
    * - 4095
      - decision point
 
