@@ -1309,7 +1309,8 @@ through a select register and a two-part data register.
      - ``INDEX``
      - RO
      - 0
-     - window index of the full snapshot
+     - window index of the full snapshot, which counts the snapshot's own
+       window
 
 ``SNAP_SEL.STAT`` selects one entry of the slot. The sums are tapered and
 their products scaled as :doc:`estimators` states.
