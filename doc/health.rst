@@ -525,9 +525,11 @@ it. Reset empties the log.
    * - invalid window
      - ``LOG_WINDOW_*``
      - one when the window's log code differs from that of the previous
-       window's verdict, a valid window counting as a verdict of its own. Channel field: the
-       lowest channel with a parity error for parity, the channel of the
-       lowest dead candidate for spread, 0 otherwise
+       window's verdict, a valid window counting as a verdict of its own. The
+       first window after reset is compared with a valid verdict, so a first
+       invalid window is logged. Channel field: the lowest channel with a
+       parity error for parity, the channel of the lowest dead candidate for
+       spread, 0 otherwise
    * - exclusion
      - ``LOG_EXCLUDE_STUCK``, ``LOG_EXCLUDE_DEAD``
      - one per excluded channel
