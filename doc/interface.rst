@@ -281,8 +281,9 @@ PSLVERR returns zero. PSLVERR is given for:
 * an access to a resource that the solver owns (see `Ownership`_),
 * a request that its register refuses, as described with that register.
 
-A read of a write-only register returns zero without error. ``pstrb_i`` is
-not looked at on a read, and ``pprot_i`` is ignored.
+A read of a write-only register returns zero without error, unless the
+solver owns the register. ``pstrb_i`` is not looked at on a read, and
+``pprot_i`` is ignored.
 
 Interrupt
 ---------
