@@ -619,8 +619,10 @@ configuration registers (see :doc:`interface`). A value written to a
 configuration register takes effect at the next decision point and holds for
 the period that follows, whether or not adaptation runs. ``STUCK_THRESHOLD``
 is the exception and acts from the cycle after its write. A histogram run or
-capture and its table program keep the values that were in effect when the
-run was armed or started. Offsets and offset-like limits are in 1/16 code
+capture and its table program keep the ``RUN_LOG2``, ``EXC_MIN``, ``ENS_MIN``
+and ``SMOOTH_SHIFT`` that were in effect when the run was armed or started,
+and the run is judged with the ``DISTINCT_MIN`` and ``RAIL_SHIFT`` in effect
+when it is judged. Offsets and offset-like limits are in 1/16 code
 LSB, gains in 2^−17, skews in Ts/65536 and variances in (1/16 LSB)^2.
 
 .. list-table::
