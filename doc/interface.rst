@@ -1657,6 +1657,8 @@ or ``STATUS.HIST_BUSY`` is set, since the counting pipeline then uses the read
 port. This includes the cycle after a run that a change of ownership
 abandoned, in which software already owns the RAMs. After a run of the table loop
 the solver has used RAMs as scratch, and their contents are not the counts.
+A capture that is abandoned while it clears the RAMs leaves their contents
+undefined, as after reset.
 
 Fault log
 ~~~~~~~~~
