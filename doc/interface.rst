@@ -210,8 +210,8 @@ TREADY low is an overrun:
 * the frame is lost to the sink, and the next frame follows in the next
   cycle as usual,
 * ``OVERRUN_COUNT`` increments and ``IRQ_RAW.OVERRUN`` is set,
-* the overrun fault is raised (``FAULT.OVERRUN``), which freezes calibration
-  and logs ``LOG_FAULT_OVERRUN``.
+* the overrun fault is raised (``FAULT.OVERRUN``) when the cycle before was
+  not an overrun, which freezes calibration and logs ``LOG_FAULT_OVERRUN``.
 
 The statistics tap the stream ahead of the output register, so a lost frame
 still counts in the current window. The port has no TLAST, TKEEP, TSTRB, TID,
