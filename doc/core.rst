@@ -120,11 +120,13 @@ All times are solve slot cycles, counted by ``period_t.count``.
    * - 3584
      - the solver raises the arithmetic fault of a window program that met an
        exception, or that is still running, and drops its proposal. A window
-       program whose adaptation stopped before this cycle is aborted, done or
-       not, and leaves no proposal
+       program is aborted, done or not, and leaves neither a proposal nor an
+       arithmetic fault when adaptation does not run in some cycle from 128 to
+       3583
    * - 3584 to 4094
-     - the coefficient unit limits the proposal, with the acquisition counts
-       and the remainders as they stand in cycle 3584
+     - the coefficient unit limits the proposal when adaptation runs in cycle
+       3584, with the acquisition counts and the remainders as they stand in
+       that cycle
    * - 4095
      - decision point
 
@@ -218,7 +220,9 @@ These rules settle what :doc:`calibration` leaves to the implementation:
   the acquisition counts, so an adaptation start in that cycle clears both
   before the limits take them. An adaptation start in cycles 3585 to *d* − 1
   clears them when it happens, and the decision point then writes the
-  remainders of its limits over the cleared ones.
+  remainders of its limits over the cleared ones. An adaptation start in cycle
+  *d* − 1 leaves every acquisition count at zero, whatever the decision point
+  confirms.
 * A rollback clears every remainder at its decision point, and a restart
   clears the remainders of its kind after the decision point's own action.
 * The consecutive rollback count saturates at 15, and ``fault_rollbacks`` is
@@ -496,7 +500,8 @@ pushed into the log, ``log_lost_o``, ``verdict_t.done`` rises, a token
 commits (``ACTION_COMMIT``, ``ACTION_TABLE`` or a software commit), a token
 rolls back, ``event_o.confirm``, an ``EXCLUDE`` bit rises, ``parity_chan_o``
 is not zero, a verify pass started by ``verify_start_i`` ends, a capture
-ends (its ``done`` pulse), ``sw_taken_o``, ``overrun_o`` rises.
+ends (its ``done`` pulse), ``sw_taken_o``, ``overrun_o`` is high (every
+overrun cycle).
 
 Ports
 -----

@@ -210,8 +210,8 @@ TREADY low is an overrun:
 * the frame is lost to the sink, and the next frame follows in the next
   cycle as usual,
 * ``OVERRUN_COUNT`` increments and ``IRQ_RAW.OVERRUN`` is set,
-* the overrun fault is raised (``FAULT.OVERRUN``), which freezes calibration
-  and logs ``LOG_FAULT_OVERRUN``.
+* the overrun fault is raised (``FAULT.OVERRUN``) when the cycle before was
+  not an overrun, which freezes calibration and logs ``LOG_FAULT_OVERRUN``.
 
 The statistics tap the stream ahead of the output register, so a lost frame
 still counts in the current window. The port has no TLAST, TKEEP, TSTRB, TID,
@@ -281,8 +281,9 @@ PSLVERR returns zero. PSLVERR is given for:
 * an access to a resource that the solver owns (see `Ownership`_),
 * a request that its register refuses, as described with that register.
 
-A read of a write-only register returns zero without error. ``pstrb_i`` is
-not looked at on a read, and ``pprot_i`` is ignored.
+A read of a write-only register returns zero without error, unless the
+solver owns the register. ``pstrb_i`` is not looked at on a read, and
+``pprot_i`` is ignored.
 
 Interrupt
 ---------
@@ -291,7 +292,8 @@ Interrupt
 ``IRQ_RAW & IRQ_ENABLE`` is set in cycle *c*. It is a level and stays high
 until software clears the raw bits or their enables. Every raw bit is set by
 the hardware event named in `Interrupt registers`_ and cleared only by
-writing 1 to it.
+writing 1 to it. A raw bit whose event is the rise of a ``FAULT`` or
+``EXCLUDE`` bit is set in the cycle after that bit rises.
 
 Reset
 -----
@@ -375,14 +377,14 @@ taken when ownership changes. The solver's requests and the APB's pass
 through one table port in the order they are issued, so a solver write that
 the port has taken is written before the first APB write.
 
-A locked spare refuses every writer, whoever owns it. The lock is asserted
-in the cycle in which the token of a table swap issues, or earlier when an
+A locked spare refuses every writer, whoever owns it. The lock is asserted in
+the cycle in which the token of a table swap issues, or earlier when an
 accepted ``SPARE_CMD.COMMIT`` requested the swap, and it is held until the
 swap is confirmed. After a rollback token, and after a swap that is confirmed
-when its token issues, it is held for 32 more cycles, because the table port
-has no defined target until that token has passed the table read stage (see
-:doc:`datapath`). An access to the spare therefore never meets a moving spare
-set and never waits for one.
+when its token issues, it is held in the token's cycle and the 31 cycles after
+it, because the table port has no defined target until that token has passed
+the table read stage (see :doc:`datapath`). An access to the spare therefore
+never meets a moving spare set and never waits for one.
 
 Generation tokens from software
 -------------------------------
@@ -395,11 +397,13 @@ issued in the previous 29 cycles) and no decision point falls in that cycle
 or the 29 cycles after it. One token carries every software change that is
 waiting when it issues, and it carries the ``CTRL`` bypass bits as they are
 in that cycle. The token issues at most 90 cycles after the write that
-requested it, or 6M + 159 cycles for a shadow commit, whose limits run
-first (see :doc:`core`), and ``IRQ_RAW.APPLIED`` is set when it issues. A
-shadow commit takes the limiters from the solver, so the decision point of a
-solve slot in which a ``CMD.COMMIT`` request waited at or after cycle 3584
-commits no proposal, even when adaptation runs again by then.
+requested it, and ``IRQ_RAW.APPLIED`` is set when it issues. The limits of a
+shadow commit run first (see :doc:`core`), and the commit and every change
+that waits while they run issue together, at most 22M + 445 cycles after the
+``CMD.COMMIT`` write. A shadow commit takes the limiters from the solver, so
+the decision point of a solve slot in which a ``CMD.COMMIT`` request waited
+at or after cycle 3584 commits no proposal, even when adaptation runs again by
+then.
 
 A commit request (``CMD.COMMIT`` or ``SPARE_CMD.COMMIT``) that still waits
 for its token is cancelled when adaptation starts to run or freeze is
@@ -426,7 +430,9 @@ Access types:
   carried it out, and writing 0 leaves it.
 
 Reset values are given for the default build. Fields sized by the build are
-given with their general width.
+given with their general width. A register that a hardware event changes
+shows the change from the cycle after the event, with the event cycles of
+:doc:`core`.
 
 .. list-table::
    :header-rows: 1
@@ -1304,7 +1310,8 @@ through a select register and a two-part data register.
      - ``INDEX``
      - RO
      - 0
-     - window index of the full snapshot
+     - window index of the full snapshot, which counts the snapshot's own
+       window
 
 ``SNAP_SEL.STAT`` selects one entry of the slot. The sums are tapered and
 their products scaled as :doc:`estimators` states.
@@ -1483,10 +1490,10 @@ Each ``SPARE_WDATA`` write and each ``SPARE_RDATA`` read increments
 written or read in 2^(N−1) accesses. While the spare is locked (see
 `Ownership`_), a ``SPARE_WDATA`` write, a ``SPARE_RDATA`` read and a
 ``SPARE_CMD`` write with ``VERIFY`` or ``CLEAR`` end with PSLVERR, change
-nothing and leave ``PAIR`` as it was. The lock covers the 32 cycles after
-every token that moves the spare set, so no access waits for one. An access
-that arrives during a verify pass waits for the pass to end. A pair that has
-not been written since power-up reads back an undefined value.
+nothing and leave ``PAIR`` as it was. The lock covers the cycle of every token
+that moves the spare set and the 31 cycles after it, so no access waits for
+one. An access that arrives during a verify pass waits for the pass to end. A
+pair that has not been written since power-up reads back an undefined value.
 
 The rules of the writer tag and of the verify pass are those of
 :doc:`datapath`. ``TAG`` reads 0 for no writer (``WRITER_NONE``), 1 for the
@@ -1581,7 +1588,8 @@ clears every RAM and then counts 2^RUN_LOG2 samples of channel
      - ``BUSY``
      - RO
      - 0
-     - a capture is in progress
+     - a capture is in progress. It falls with the update of ``DONE`` and
+       ``ABANDONED``, in the cycle after the capture's done pulse
    * - 0x288
      - ``HIST_ADDR``
      - 19:16
@@ -1640,14 +1648,17 @@ clears every RAM and then counts 2^RUN_LOG2 samples of channel
      - distinct codes hit
 
 The five records at 0x290 to 0x2A0 describe the last run or capture that
-ended, over the lanes of its channel. Each ``HIST_DATA`` read increments
-``HIST_ADDR.CODE``, which wraps to 0. ``START`` is refused with PSLVERR while
-the solver owns the RAMs, while ``STATUS.HIST_BUSY`` is set, or with a
-``CHAN`` of M or more. ``HIST_DATA`` is refused while the solver owns the RAMs
+ended, over the lanes of its channel. They take their new values in the cycle
+of the done pulse, one cycle before ``HIST_STATUS``. Each ``HIST_DATA`` read
+increments ``HIST_ADDR.CODE``, which wraps to 0. ``START`` is refused with
+PSLVERR while the solver owns the RAMs, while ``STATUS.HIST_BUSY`` is set, or
+with a ``CHAN`` of M or more. ``HIST_DATA`` is refused while the solver owns the RAMs
 or ``STATUS.HIST_BUSY`` is set, since the counting pipeline then uses the read
 port. This includes the cycle after a run that a change of ownership
 abandoned, in which software already owns the RAMs. After a run of the table loop
 the solver has used RAMs as scratch, and their contents are not the counts.
+A capture that is abandoned while it clears the RAMs leaves their contents
+undefined, as after reset.
 
 Fault log
 ~~~~~~~~~
@@ -1842,8 +1853,8 @@ meets a hardware event when both act at the same edge.
    * - APB access to the spare and a verify pass
      - The access waits for the pass to end.
    * - APB access to the spare and a token that moves the spare set
-     - The spare is locked from that token, or earlier, until at least 32
-       cycles after it, so a write, a read, ``VERIFY`` and ``CLEAR`` end with
+     - The spare is locked from that token, or earlier, through at least the
+       31 cycles after it, so a write, a read, ``VERIFY`` and ``CLEAR`` end with
        PSLVERR (see `Spare table set`_).
    * - ``SPARE_CMD.CLEAR`` and a verify pass
      - The clear takes effect at once, and the pass ends at its usual time
