@@ -832,8 +832,8 @@ The window is 2^12 frames unless the line states otherwise.
      - lane map applies, bypass changes and software commits written in every
        phase, within 29 cycles before a decision point and while a token is in
        flight
-     - each token in the first cycle in which one can issue and at most 90
-       cycles after its write, one token for every waiting change,
+     - each token in the first cycle in which one can issue and within the
+       bound of ``doc/interface.rst`` after its write, one token for every waiting change,
        ``IRQ_RAW.APPLIED``, ``LOG_WINDOW_TOKEN`` for the window whose settle 0
        to decision point span holds the token frame, and decision points that
        do not move
