@@ -776,12 +776,14 @@ class CoreModel:
             self._irq(cycle, IRQ_HIST_DONE)
 
     def _overrun(self, cycle, step):
-        # an overrun raises a fault, and freeze follows in the next cycle
+        # every lost frame raises the interrupt event, while the fault and the freeze that follows
+        # in the next cycle come only where an overrun begins
         for offset in range(step):
             shown = self._shown(cycle + offset - LATENCY)
+            if shown:
+                self._irq(cycle + offset, IRQ_OVERRUN)
             if shown and not self.overrun_previous:
                 self.overrun_previous = True
-                self._irq(cycle + offset, IRQ_OVERRUN)
                 self._fault(cycle + offset, FAULT_OVERRUN)
                 return offset + 1
             self.overrun_previous = shown
