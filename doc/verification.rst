@@ -338,6 +338,11 @@ runs the same scenario file on ``tb_core.sv``. The window is 2^12 frames
      - exists
      - every raw interrupt bit from its event, enables, the masked status,
        the level of ``irq_o`` and a W1C write at the edge of a hardware set
+   * - ``top_overrun_irq``
+     - exists
+     - TREADY low for ten valid frames with ``OVERRUN`` alone enabled and a
+       W1C write of it four frames in, after which ``IRQ_RAW.OVERRUN`` reads
+       1, ``irq_o`` stays high and ``OVERRUN_COUNT`` reaches 10
    * - ``top_lanemap_apply``
      - exists
      - legal applies under traffic, illegal maps refused, an apply while an
@@ -1467,7 +1472,7 @@ testbench, and the coverage run requires each to be hit at least once.
      - ``top_regs``, ``top_spare_apb``
    * - W1C at the edge of a hardware set
      - regs
-     - ``top_irq``
+     - ``top_irq``, ``top_overrun_irq``
    * - log pop at the edge of a push, pop of an empty log, overflow
      - health
      - ``fault_log``

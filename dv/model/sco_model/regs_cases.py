@@ -1,4 +1,5 @@
 from .build import LATENCY
+from .generation import StimulusError
 from .period import SOLVE_FRAMES, decision_points
 from .regs import FULL, IRQ, OVERRUN_LIMIT, RW, RW1S
 from .regs_vectors import RegsScript
@@ -382,6 +383,48 @@ def scenario_irq(build, seed, spec, hypothesis=None):
     return script
 
 
+
+def scenario_overrun_irq(build, seed, spec, hypothesis=None):
+    script = RegsScript(build, seed, hypothesis)
+    overrun = 1 << IRQ["OVERRUN"]
+    length = int(spec.get("overrun_cycles", 10))
+    clear_at = int(spec.get("clear_at", 4))
+
+    # valid frames in every cycle and the overrun interrupt alone enabled
+    script.traffic = "random"
+    script.write_name("IRQ_ENABLE", overrun)
+    script.idle(LATENCY + 8)
+    script.read_name("IRQ_RAW")
+
+    # TREADY low for a run of frames, with a W1C of the bit in the middle of it
+    first = script.model.cycle + 2
+    script.ready_changes[first] = False
+    script.ready_changes[first + length] = True
+    script.idle(first + clear_at - script.model.cycle)
+    script.write_name("IRQ_RAW", overrun)
+    raw = script.read_name("IRQ_RAW")
+    if script.model.cycle >= first + length:
+        raise StimulusError("the read after the W1C ends after the overrun")
+    if not raw.data & raw.mask & overrun:
+        raise StimulusError("IRQ_RAW.OVERRUN is not expected set after the W1C")
+    script.read_name("IRQ_STATUS")
+    levels = script.irq[first + OVERRUN_LIMIT + 2:first + length]
+    if levels != [1] * len(levels):
+        raise StimulusError("irq_o is not expected high through the overrun")
+
+    # the bit holds after the overrun, and a W1C with no overrun clears it
+    script.traffic = "idle"
+    script.settle()
+    script.read_name("IRQ_RAW")
+    count = script.read_name("OVERRUN_COUNT")
+    if count.mask != FULL or count.data != length:
+        raise StimulusError(f"OVERRUN_COUNT expected {length}, the model gives {count.data}")
+    script.write_name("IRQ_RAW", overrun)
+    script.read_name("IRQ_RAW")
+    script.read_name("IRQ_STATUS")
+    script.write_name("IRQ_ENABLE", 0)
+    return script
+
 def scenario_concurrent(build, seed, spec, hypothesis=None):
     script = RegsScript(build, seed, hypothesis)
     m = build.channels
@@ -629,6 +672,7 @@ SCENARIOS = {
     "reset": scenario_reset,
     "lanemap": scenario_lanemap,
     "irq": scenario_irq,
+    "overrun_irq": scenario_overrun_irq,
     "concurrent": scenario_concurrent,
     "decision": scenario_decision,
     "spare": scenario_spare,
@@ -639,6 +683,7 @@ SCENARIOS = {
 HYPOTHESES = {
     "irq": [{"overrun_latency": overrun, "fault_latency": fault}
             for overrun in range(OVERRUN_LIMIT + 1) for fault in range(OVERRUN_LIMIT + 1)],
+    "overrun_irq": [{"overrun_latency": overrun} for overrun in range(OVERRUN_LIMIT + 1)],
     "lanemap": [{"token_delay": delay} for delay in range(1, 25)],
     "decision": [{"token_delay": delay} for delay in range(1, 13)],
     "spare": [{"token_delay": delay} for delay in range(1, 25)],
