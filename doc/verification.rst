@@ -625,6 +625,9 @@ after reset is loaded before any access can change it.
    * - ``top_dead_unjudged``
      - exists
      - ``core_dead_unjudged`` through the register file
+   * - ``top_dead_shift_cleared``
+     - exists
+     - ``core_dead_shift_cleared`` through the register file
    * - ``top_retire_parity``
      - exists
      - ``core_retire_parity`` through the register file
@@ -1067,6 +1070,16 @@ The window is 2^12 frames unless the line states otherwise.
      - the dead channel not excluded, no ``LOG_WINDOW_SPREAD``,
        ``LOG_WINDOW_EXCLUSION`` or ``LOG_EXCLUDE_DEAD`` entry, every window
        valid and no fault
+   * - ``dead_shift_cleared``
+     - top
+     - W = 10, channel 6 dead from power-up under a −1 dBFS tone at
+       400 MHz + 20 Hz, ``DEAD_SHIFT`` written 0 after the first decision
+       point, so it is loaded at the second while that window's candidates
+       are held
+     - no assertion, the first two windows invalid with
+       ``LOG_WINDOW_SPREAD`` for channel 6, the later ones without a
+       candidate and invalid with ``LOG_WINDOW_OUT_OF_BAND``, nothing
+       excluded and no fault
    * - ``exclusion_log_code``
      - core
      - W = 10, one channel dead from power-up under a tone, its ``EXCLUDE``
