@@ -496,7 +496,8 @@ pushed into the log, ``log_lost_o``, ``verdict_t.done`` rises, a token
 commits (``ACTION_COMMIT``, ``ACTION_TABLE`` or a software commit), a token
 rolls back, ``event_o.confirm``, an ``EXCLUDE`` bit rises, ``parity_chan_o``
 is not zero, a verify pass started by ``verify_start_i`` ends, a capture
-ends (its ``done`` pulse), ``sw_taken_o``, ``overrun_o`` rises.
+ends (its ``done`` pulse), ``sw_taken_o``, ``overrun_o`` is high (in every
+overrun cycle, while the overrun fault is raised only where it begins).
 
 Ports
 -----
