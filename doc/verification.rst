@@ -338,6 +338,11 @@ runs the same scenario file on ``tb_core.sv``. The window is 2^12 frames
      - exists
      - every raw interrupt bit from its event, enables, the masked status,
        the level of ``irq_o`` and a W1C write at the edge of a hardware set
+   * - ``top_overrun_irq``
+     - exists
+     - TREADY low for ten valid frames with ``OVERRUN`` alone enabled and a
+       W1C write of it four frames in, after which ``IRQ_RAW.OVERRUN`` reads
+       1, ``irq_o`` stays high and ``OVERRUN_COUNT`` reaches 10
    * - ``top_lanemap_apply``
      - exists
      - legal applies under traffic, illegal maps refused, an apply while an
@@ -620,6 +625,9 @@ after reset is loaded before any access can change it.
    * - ``top_dead_unjudged``
      - exists
      - ``core_dead_unjudged`` through the register file
+   * - ``top_dead_shift_cleared``
+     - exists
+     - ``core_dead_shift_cleared`` through the register file
    * - ``top_retire_parity``
      - exists
      - ``core_retire_parity`` through the register file
@@ -1062,6 +1070,16 @@ The window is 2^12 frames unless the line states otherwise.
      - the dead channel not excluded, no ``LOG_WINDOW_SPREAD``,
        ``LOG_WINDOW_EXCLUSION`` or ``LOG_EXCLUDE_DEAD`` entry, every window
        valid and no fault
+   * - ``dead_shift_cleared``
+     - top
+     - W = 10, channel 6 dead from power-up under a −1 dBFS tone at
+       400 MHz + 20 Hz, ``DEAD_SHIFT`` written 0 after the first decision
+       point, so it is loaded at the second while that window's candidates
+       are held
+     - no assertion, the first two windows invalid with
+       ``LOG_WINDOW_SPREAD`` for channel 6, the later ones without a
+       candidate and invalid with ``LOG_WINDOW_OUT_OF_BAND``, nothing
+       excluded and no fault
    * - ``exclusion_log_code``
      - core
      - W = 10, one channel dead from power-up under a tone, its ``EXCLUDE``
@@ -1467,7 +1485,7 @@ testbench, and the coverage run requires each to be hit at least once.
      - ``top_regs``, ``top_spare_apb``
    * - W1C at the edge of a hardware set
      - regs
-     - ``top_irq``
+     - ``top_irq``, ``top_overrun_irq``
    * - log pop at the edge of a push, pop of an empty log, overflow
      - health
      - ``fault_log``
