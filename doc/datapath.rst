@@ -389,6 +389,14 @@ formed ahead of the look-ahead register, and the terms of the next frame,
 the rounding, the saturation and the select ahead of the current-frame
 register.
 
+The square terms are formed once per channel from the pending skews, in a
+squarer register one cycle behind them, and the second pass loads them into
+its active set with the skews at the token. A lane reads τ and σ of its
+channel in the same stage, so both always come from the generation of the
+frame. The second difference is taken from the same gated window as the tap
+differences and travels beside the derivative. The first pass has no square
+term.
+
 .. list-table::
    :header-rows: 1
 
@@ -403,23 +411,27 @@ register.
      - fill terms of the next frame, ``rnd``, saturation, select of *w* (first
        pass) or *w1* (second pass)
    * - 2
-     - tap differences
-     - zero for samples of frames that are not valid, u[m+k] − u[m−k]
+     - tap differences, outer pair and center (second pass)
+     - zero for samples of frames that are not valid, u[m+k] − u[m−k],
+       u[m−1] + u[m+1]
    * - 3
-     - sum and carry rows
-     - partial products of the canonical signed digits of h[k], carry-save tree
+     - sum and carry rows, second difference
+     - partial products of the canonical signed digits of h[k], carry-save
+       tree, pair minus twice the center
    * - 4
-     - derivative, skew of the lane's channel
-     - final add, ``rnd(·, 10)``, skew look-up
+     - derivative, skew and square term of the lane's channel, second
+       difference
+     - final add, ``rnd(·, 10)``, skew and square look-up
    * - 5
-     - two partial products
-     - τ times the low and the high half of the derivative
+     - partial products
+     - τ times the low and the high half of the derivative, and in the
+       second pass σ times the low and the high half of the second difference
    * - 6
-     - correction
-     - sum of the partial products, ``rnd(·, 20)``
+     - correction, square term Q
+     - sums of the partial products, ``rnd(·, 20)`` and ``rnd(·, 18)``
    * - 7
      - difference
-     - base sample minus correction
+     - base sample minus correction minus Q
    * - 8
      - pass output
      - ``sat16`` in the second pass, none in the first

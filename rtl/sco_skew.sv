@@ -20,6 +20,9 @@ module sco_skew
 );
 
   skew_t [NUM_CHANNELS-1:0] pending_skew;
+  logic [SQUARE_PRODUCT_W-1:0] square_product_d[NUM_CHANNELS];
+  logic [SQUARE_PRODUCT_W-1:0] square_product_q[NUM_CHANNELS];
+  square_t [NUM_CHANNELS-1:0] pending_square;
   sample_t sample[NUM_LANES];
   logic [NUM_CHANNELS-1:0] excluded_q;
   logic [NUM_LANES-1:0] lane_excluded;
@@ -38,6 +41,21 @@ module sco_skew
     for (int unsigned chan = 0; chan < NUM_CHANNELS; chan++) begin
       pending_skew[chan] = bypass_i ? skew_t'(0) : coef_i[chan].skew;
     end
+  end
+
+  // Square terms of the pending skews, one cycle behind them. The pending
+  // generation holds still from before a token until after the second pass
+  // has latched it, so the lag is never seen.
+  always_comb begin
+    for (int unsigned chan = 0; chan < NUM_CHANNELS; chan++) begin
+      square_product_d[chan] = SQUARE_PRODUCT_W'(pending_skew[chan] * pending_skew[chan]);
+      pending_square[chan] = square_t'((square_product_q[chan]
+          + SQUARE_PRODUCT_W'(1 << (SQUARE_SHIFT - 1))) >> SQUARE_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    square_product_q <= square_product_d;
   end
 
   always_comb begin
@@ -73,7 +91,8 @@ module sco_skew
   sco_skew_pass #(
       .DATA_RANGE(FIRST_RANGE),
       .OUT_W     (PASS_W),
-      .FILL_BASE (1'b1)
+      .FILL_BASE (1'b1),
+      .SQUARE    (1'b0)
   ) u_first (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -82,6 +101,7 @@ module sco_skew
       .base_i(sample),
       .excluded_i(lane_excluded),
       .skew_i(pending_skew),
+      .square_i('0),
       .ctl_o(first_ctl),
       .data_o(first_data),
       .base_o(first_base)
@@ -91,7 +111,8 @@ module sco_skew
   sco_skew_pass #(
       .DATA_RANGE(SECOND_RANGE),
       .OUT_W     (SAMPLE_W),
-      .FILL_BASE (1'b0)
+      .FILL_BASE (1'b0),
+      .SQUARE    (1'b1)
   ) u_second (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -100,6 +121,7 @@ module sco_skew
       .base_i(first_base),
       .excluded_i(pass_excluded_q[PASS_LATENCY-1]),
       .skew_i(pending_skew),
+      .square_i(pending_square),
       .ctl_o(second_ctl),
       .data_o(second_data),
       .base_o(second_base_unused)
@@ -133,6 +155,14 @@ module sco_skew
   `SCO_ASSERT(ctl_passed, ctl_passed_p)
   `SCO_ASSERT_KNOWN(valid_known, frame_o.ctl.valid)
   `SCO_ASSERT(sample_known, frame_o.ctl.valid |-> !$isunknown(frame_o.sample))
+
+  for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_chan
+    `SCO_ASSERT(square_range, pending_square[chan] <= square_t'(SQUARE_MAX))
+    `SCO_ASSERT(
+        square_follows_skew,
+        $stable(pending_skew[chan]) |-> pending_square[chan] == square_of(pending_skew[chan]))
+  end
+
   `SCO_COVER(bypass_token, frame_i.ctl.token && bypass_i)
   `SCO_COVER(excluded_changed, frame_i.ctl.valid && excluded_q != $past(excluded_q))
 

@@ -8,6 +8,7 @@ module sco_skew_pass
     parameter range_t DATA_RANGE = FIRST_RANGE,
     parameter int unsigned OUT_W = PASS_W,
     parameter bit FILL_BASE = 1'b0,
+    parameter bit SQUARE = 1'b0,
     localparam int unsigned DATA_W = signed_width(DATA_RANGE)
 ) (
     input  logic                           clk_i,
@@ -20,6 +21,7 @@ module sco_skew_pass
     input  sample_t                        base_i    [NUM_LANES],
     input  logic        [   NUM_LANES-1:0] excluded_i,
     input  skew_t       [NUM_CHANNELS-1:0] skew_i,
+    input  square_t     [NUM_CHANNELS-1:0] square_i,
     output frame_ctl_t                     ctl_o,
     output logic signed [       OUT_W-1:0] data_o    [NUM_LANES],
     output sample_t                        base_o    [NUM_LANES]
@@ -48,9 +50,10 @@ module sco_skew_pass
   );
   localparam int unsigned PRODUCT_W = signed_width(product_range(DATA_RANGE));
   localparam int unsigned CORR_W = signed_width(corr_range(DATA_RANGE));
-  localparam int unsigned RESULT_W = signed_width(result_range(DATA_RANGE));
+  localparam int unsigned RESULT_W = signed_width(result_range(DATA_RANGE, SQUARE));
   localparam int unsigned DIFFERENCE_W = (OUT_W > RESULT_W) ? OUT_W : RESULT_W;
   localparam int unsigned FILL_W = signed_width(fill_range(DATA_W));
+  localparam int unsigned SQUARE_TERM_W = signed_width(square_term_range(DATA_RANGE));
 
   typedef logic signed [DATA_W-1:0] data_t;
 
@@ -100,6 +103,7 @@ module sco_skew_pass
   logic signed [HIGH_PRODUCT_W-1:0] high_product_q[NUM_LANES];
   logic signed [CORR_W-1:0] corr_d[NUM_LANES];
   logic signed [CORR_W-1:0] corr_q[NUM_LANES];
+  logic signed [SQUARE_TERM_W-1:0] square_term[NUM_LANES];
   logic signed [DIFFERENCE_W-1:0] difference_d[NUM_LANES];
   logic signed [DIFFERENCE_W-1:0] difference_q[NUM_LANES];
   logic signed [OUT_W-1:0] result_d[NUM_LANES];
@@ -323,7 +327,7 @@ module sco_skew_pass
 
     // correct, then saturate a stage later
     assign difference_d[lane] = DIFFERENCE_W'(base_q[STAGE_CORR][lane])
-        - DIFFERENCE_W'(corr_q[lane]);
+        - DIFFERENCE_W'(corr_q[lane]) - DIFFERENCE_W'(square_term[lane]);
 
     if (OUT_W < RESULT_W) begin : g_saturate
       always_comb begin
@@ -355,6 +359,106 @@ module sco_skew_pass
     corr_q <= corr_d;
     difference_q <= difference_d;
     result_q <= result_d;
+  end
+
+  // Square term of the second pass. The second difference is taken from the
+  // same gated window as the tap differences and follows the derivative down
+  // the pipeline. The squares are latched with the skews, so every frame reads
+  // both from its own generation.
+  if (SQUARE) begin : g_square
+    localparam int unsigned PAIR_SUM_W = signed_width(pair_range(DATA_RANGE));
+    localparam int unsigned SECOND_DIFF_W = signed_width(second_diff_range(DATA_RANGE));
+    localparam int unsigned SECOND_LOW_W = SECOND_DIFF_W / 2;
+    localparam int unsigned SQUARE_LOW_W = signed_width(
+        multiply_range(SQUARE_RANGE, '{lo: 0, hi: (longint'(1) <<< SECOND_LOW_W) - 1})
+    );
+    localparam int unsigned SQUARE_HIGH_W = signed_width(
+        multiply_range(SQUARE_RANGE, shift_range(second_diff_range(DATA_RANGE), SECOND_LOW_W))
+    );
+    localparam int unsigned SQUARE_SUM_W = signed_width(square_product_range(DATA_RANGE));
+    localparam logic signed [SQUARE_SUM_W-1:0] SQUARE_HALF = SQUARE_SUM_W'(1) <<< (SQUARE_TERM_SHIFT - 1);
+
+    square_t [NUM_CHANNELS-1:0] active_square_q;
+    logic signed [PAIR_SUM_W-1:0] pair_d[NUM_LANES];
+    logic signed [PAIR_SUM_W-1:0] pair_q[NUM_LANES];
+    data_t center_d[NUM_LANES];
+    data_t center_q[NUM_LANES];
+    logic signed [SECOND_DIFF_W-1:0] second_diff_d[NUM_LANES];
+    logic signed [SECOND_DIFF_W-1:0] second_diff_q[NUM_LANES];
+    logic signed [SECOND_DIFF_W-1:0] lane_second_diff_q[NUM_LANES];
+    square_t lane_square_d[NUM_LANES];
+    square_t lane_square_q[NUM_LANES];
+    logic signed [SQUARE_LOW_W-1:0] square_low_d[NUM_LANES];
+    logic signed [SQUARE_LOW_W-1:0] square_low_q[NUM_LANES];
+    logic signed [SQUARE_HIGH_W-1:0] square_high_d[NUM_LANES];
+    logic signed [SQUARE_HIGH_W-1:0] square_high_q[NUM_LANES];
+    logic signed [SQUARE_TERM_W-1:0] square_term_d[NUM_LANES];
+    logic signed [SQUARE_TERM_W-1:0] square_term_q[NUM_LANES];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_square_q <= '0;
+      end else if (token_q[STAGE_DIFF]) begin
+        active_square_q <= square_i;
+      end
+    end
+
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_square_lane
+      logic signed [SQUARE_W:0] square;
+      logic signed [SECOND_LOW_W:0] low;
+      logic signed [SECOND_DIFF_W-SECOND_LOW_W-1:0] high;
+      logic signed [SQUARE_SUM_W-1:0] sum;
+
+      // outer pair and center
+      assign pair_d[lane] = PAIR_SUM_W'(window[TAPS+lane-1]) + PAIR_SUM_W'(window[TAPS+lane+1]);
+      assign center_d[lane] = window[TAPS+lane];
+
+      // second difference
+      assign second_diff_d[lane] = SECOND_DIFF_W'(pair_q[lane])
+          - (SECOND_DIFF_W'(center_q[lane]) <<< 1);
+
+      // square of the lane's channel
+      assign lane_square_d[lane] = active_square_q[ctl_q[STAGE_TREE].chan[lane]];
+
+      // multiply, first half
+      assign square = {1'b0, lane_square_q[lane]};
+      assign low = {1'b0, lane_second_diff_q[lane][SECOND_LOW_W-1:0]};
+      assign high = lane_second_diff_q[lane][SECOND_DIFF_W-1:SECOND_LOW_W];
+      assign square_low_d[lane] = square * low;
+      assign square_high_d[lane] = square * high;
+
+      // multiply, second half
+      assign sum = (SQUARE_SUM_W'(square_high_q[lane]) <<< SECOND_LOW_W)
+          + SQUARE_SUM_W'(square_low_q[lane]) + SQUARE_HALF;
+      assign square_term_d[lane] = SQUARE_TERM_W'(sum >>> SQUARE_TERM_SHIFT);
+    end
+
+    always_ff @(posedge clk_i) begin
+      pair_q <= pair_d;
+      center_q <= center_d;
+      second_diff_q <= second_diff_d;
+      lane_second_diff_q <= second_diff_q;
+      lane_square_q <= lane_square_d;
+      square_low_q <= square_low_d;
+      square_high_q <= square_high_d;
+      square_term_q <= square_term_d;
+    end
+
+    assign square_term = square_term_q;
+
+    for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_chan
+      `SCO_ASSERT(square_of_skew, active_square_q[chan] == square_of(active_skew_q[chan]))
+    end
+
+    `SCO_ASSERT(square_stable, |token_q[STAGE_DIFF:STAGE_AHEAD] |-> $stable(square_i))
+    `SCO_COVER(square_term_used, valid_q[STAGE_CORR] && square_term_q[0] != '0)
+  end else begin : g_no_square
+    logic unused;
+
+    assign unused = ^square_i;
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_zero_lane
+      assign square_term[lane] = '0;
+    end
   end
 
   // outputs, valid and token from the reset copies

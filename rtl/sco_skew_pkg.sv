@@ -13,6 +13,10 @@ package sco_skew_pkg;
   localparam int unsigned DERIV_SHIFT = 10;
   localparam int unsigned CORR_SHIFT = TAP_FRAC + SKEW_FRAC - DERIV_SHIFT;
 
+  // square term of the skew, tau^2 / 2 in units of Ts^2 * 2^-18
+  localparam int unsigned SQUARE_SHIFT = 2 * SKEW_FRAC - 17;
+  localparam int unsigned SQUARE_TERM_SHIFT = 18;
+
   // midpoint interpolation of an excluded sample from its eight nearest
   // neighbors, Lagrange weights of degree seven in units of 2^-8
   localparam int unsigned FILL_TAPS = 4;
@@ -28,6 +32,20 @@ package sco_skew_pkg;
       lo: -(longint'(1) <<< (SKEW_W - 1)),
       hi: (longint'(1) <<< (SKEW_W - 1)) - 1
   };
+
+  localparam longint SQUARE_MAX = ((longint'(1) <<< (2 * (SKEW_W - 1)))
+      + (longint'(1) <<< (SQUARE_SHIFT - 1))) >>> SQUARE_SHIFT;
+  localparam range_t SQUARE_RANGE = '{lo: 0, hi: SQUARE_MAX};
+  localparam int unsigned SQUARE_W = $clog2(SQUARE_MAX + 1);
+  localparam int unsigned SQUARE_PRODUCT_W = 2 * SKEW_W - 1;
+
+  typedef logic [SQUARE_W-1:0] square_t;
+
+  function automatic square_t square_of(skew_t skew);
+    longint product;
+    product = longint'(skew) * longint'(skew);
+    return square_t'((product + (longint'(1) <<< (SQUARE_SHIFT - 1))) >>> SQUARE_SHIFT);
+  endfunction
 
   // canonical signed digits of the taps
   function automatic int csd_digit(int value, int unsigned position);
@@ -207,8 +225,35 @@ package sco_skew_pkg;
     return shift_range(product_range(data), CORR_SHIFT);
   endfunction
 
-  function automatic range_t result_range(range_t data);
-    return subtract_range(SAMPLE_RANGE, corr_range(data));
+
+  // second difference and square term
+  function automatic range_t pair_range(range_t data);
+    range_t stream;
+    stream.lo = (data.lo < 0) ? data.lo : 0;
+    stream.hi = (data.hi > 0) ? data.hi : 0;
+    return '{lo: 2 * stream.lo, hi: 2 * stream.hi};
+  endfunction
+
+  function automatic range_t second_diff_range(range_t data);
+    range_t pair;
+    pair = pair_range(data);
+    return subtract_range(pair, pair);
+  endfunction
+
+  function automatic range_t square_product_range(range_t data);
+    range_t product;
+    product = multiply_range(SQUARE_RANGE, second_diff_range(data));
+    return offset_range(product, longint'(1) <<< (SQUARE_TERM_SHIFT - 1));
+  endfunction
+
+  function automatic range_t square_term_range(range_t data);
+    return shift_range(square_product_range(data), SQUARE_TERM_SHIFT);
+  endfunction
+
+  function automatic range_t result_range(range_t data, bit square);
+    range_t result;
+    result = subtract_range(SAMPLE_RANGE, corr_range(data));
+    return square ? subtract_range(result, square_term_range(data)) : result;
   endfunction
 
   // Bound of a fill sum over data of the given width. Each pair of
@@ -232,6 +277,6 @@ package sco_skew_pkg;
 
   // the second pass differentiates the output of the first
   localparam range_t FIRST_RANGE = SAMPLE_RANGE;
-  localparam range_t SECOND_RANGE = result_range(FIRST_RANGE);
+  localparam range_t SECOND_RANGE = result_range(FIRST_RANGE, 1'b0);
 
 endpackage
