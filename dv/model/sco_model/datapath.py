@@ -1,6 +1,7 @@
 import numpy as np
 
-from .build import DERIVATIVE_SHIFT, FRAC_BITS, PASS_BITS, SAMPLE_BITS, SKEW_BITS, SKEW_SHIFT, TAPS
+from .build import (DERIVATIVE_SHIFT, FRAC_BITS, PASS_BITS, SAMPLE_BITS, SECOND_SHIFT, SKEW_BITS, SKEW_SHIFT,
+                    SQUARE_SHIFT, TAPS)
 from .fixed import SAMPLE_MAX, SAMPLE_MIN, fits, rnd, sat16
 
 REACH = len(TAPS)
@@ -33,6 +34,19 @@ def derivative(stream):
 
 def skew_term(tau, stream):
     return rnd(tau * rnd(derivative(stream), DERIVATIVE_SHIFT), SKEW_SHIFT)
+
+
+def second_difference(stream):
+    padded = np.concatenate([[0], stream, [0]]).astype(np.int64)
+    return padded[:-2] - 2 * padded[1:-1] + padded[2:]
+
+
+def square_coefficient(tau):
+    return rnd(np.asarray(tau, dtype=np.int64) ** 2, SQUARE_SHIFT)
+
+
+def square_term(sigma, stream):
+    return rnd(sigma * second_difference(stream), SECOND_SHIFT)
 
 
 def pass_range():
@@ -77,7 +91,7 @@ def skew_correct(y, valid, tau, excluded=None):
 
     if excluded is not None:
         first = fill_excluded(first, filled, *PASS_RANGE)
-    second = sat16(base - skew_term(tau, first))
+    second = sat16(base - skew_term(tau, first) - square_term(square_coefficient(tau), first))
     return second.reshape(-1, lanes)
 
 

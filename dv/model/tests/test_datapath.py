@@ -75,8 +75,8 @@ def test_gap_neighbors_are_zero():
     commands = [Gen(generation(build, skew=[3355] * 16)), frame(build, 0, valid=False, token=True)]
     commands += idle(build, 3) + [frame(build, [2048 + 64])] + idle(build, 3)
     expected = run(build, commands)
-    assert expected.data[4, 0] == 988
-    assert list(expected.data[4]) == [988, 1036, 1019, 1026] + [1024] * 23 + [1025, 1021, 1031, 1010, 1059]
+    assert expected.data[4, 0] == 989
+    assert list(expected.data[4]) == [989, 1036, 1019, 1026] + [1024] * 23 + [1025, 1021, 1031, 1010, 1060]
 
 
 def test_bypass_skew_is_identity():
@@ -99,9 +99,14 @@ def scalar_reference(y, valid, tau):
         d = sum(tap * (stream[m + 7 + k] - stream[m + 7 - k]) for k, tap in enumerate(TAPS, start=1))
         return rnd(t * rnd(d, 10), 20)
 
+    def square(stream, m, t):
+        e = stream[m + 6] - 2 * stream[m + 7] + stream[m + 8]
+        return rnd(rnd(t * t, 15) * e, 18)
+
     v = pad + [y[m] if valid[m] else 0 for m in range(count)] + pad
     first = pad + [(v[m + 7] - term(v, m, tau[m])) if valid[m] else 0 for m in range(count)] + pad
-    return [max(-32768, min(32767, y[m] - term(first, m, tau[m]))) for m in range(count)]
+    return [max(-32768, min(32767, y[m] - term(first, m, tau[m]) - square(first, m, tau[m])))
+            for m in range(count)]
 
 
 def test_token_boundary_uses_own_generation():
