@@ -431,6 +431,8 @@ module sco_skew_pass
       assign sum = (SQUARE_SUM_W'(square_high_q[lane]) <<< SECOND_LOW_W)
           + SQUARE_SUM_W'(square_low_q[lane]) + SQUARE_HALF;
       assign square_term_d[lane] = SQUARE_TERM_W'(sum >>> SQUARE_TERM_SHIFT);
+
+      `SCO_ASSERT(no_square_no_term, lane_square_q[lane] == '0 |-> ##2 square_term_q[lane] == '0)
     end
 
     always_ff @(posedge clk_i) begin
