@@ -125,17 +125,18 @@ formal: | build
 	    failed=$$((failed+1)); fi; \
 	done; echo "$$((total-failed)) passed, $$failed failed"; test $$failed -eq 0
 
-# the skew unit proved equal to its version at a fixed commit, which is read from git at run
-# time; outside continuous integration, and passed only on a full proof within 30 minutes
-SKEW_REFERENCE = 6031b72308d4cd3bc9cc431284a49b2d37ce7de5
+# the skew unit proved equal to a copy of its own sources with fill sums two bits wider, written
+# at run time; outside continuous integration, and passed only on a full proof within 30 minutes
 SKEW_EQ = build/skew_equivalence
 SKEW_EQ_FILES = sco_pkg.sv sco_taps_pkg.sv sco_assert.svh sco_skew_pkg.sv sco_skew_pass.sv sco_skew.sv
+SKEW_FILL_WIDTH = localparam int unsigned FILL_W = signed_width(fill_range(DATA_W))
 
 skew-equivalence: | build
 	@rm -rf $(SKEW_EQ) && mkdir -p $(SKEW_EQ)/gold; \
-	for file in $(SKEW_EQ_FILES); do \
-	  git show $(SKEW_REFERENCE):rtl/$$file > $(SKEW_EQ)/gold/$$file || { echo "FAIL skew equivalence: no $$file"; exit 1; }; \
-	done; \
+	for file in $(SKEW_EQ_FILES); do cp rtl/$$file $(SKEW_EQ)/gold/$$file; done; \
+	sed -i 's/^\( *$(SKEW_FILL_WIDTH)\);$$/\1 + 2;/' $(SKEW_EQ)/gold/sco_skew_pass.sv; \
+	if [ "$$(grep -c '$(SKEW_FILL_WIDTH) + 2;' $(SKEW_EQ)/gold/sco_skew_pass.sv)" != 1 ]; then \
+	  echo "FAIL skew equivalence: the fill width of sco_skew_pass.sv was not found"; exit 1; fi; \
 	start=$$(date +%s); \
 	TMPDIR=/tmp timeout 1800 yosys -q -l $(SKEW_EQ)/yosys.log formal/skew_equivalence/skew_equivalence.ys > /dev/null 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \

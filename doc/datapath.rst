@@ -504,9 +504,9 @@ the same as that of an unbounded sum.
      - −348,159 to 348,158
      - 20
 
-The RTL of commit ``6031b72`` held these sums in W + 12 bits.
-``make skew-equivalence`` proves the unit with W + 10 bits equal to that
-version (:doc:`verification`, "Formal proofs").
+``make skew-equivalence`` proves the unit equal to a copy of its own sources
+in which the fill word has W + 12 bits, so the narrower word never changes an
+output (:doc:`verification`, "Formal proofs").
 
 Egress (sco_egress)
 -------------------

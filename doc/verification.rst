@@ -1388,14 +1388,15 @@ runs the seven jobs side by side as part of continuous integration, and
      - ``sco_stats_port`` with every request free, base case 6 cycles,
        induction depth 6
 
-``make skew-equivalence`` proves ``sco_skew`` equal to its version at commit
-``6031b72``, the RTL of the long runs, whose fill sums are two bits wider
-(:doc:`datapath`, "Fill sums"). It runs outside continuous integration and
-passes only on a full proof within 30 minutes. The target reads the six
-source files of that version from git at run time, so the reference is never
-committed a second time, and a clone without that commit fails the check.
-Yosys elaborates both versions at the shipped build (L = 32, M = 16) with
-``read_slang``. ``equiv_make`` pairs the wires and registers of the same name,
+``make skew-equivalence`` proves ``sco_skew`` equal to a copy of its own
+sources whose fill sums are two bits wider than their bound (:doc:`datapath`,
+"Fill sums"), which shows that the W + 10 bit word never changes an output.
+It runs outside continuous integration and passes only on a full proof within
+30 minutes. The target copies the six source files into the build folder at
+run time and widens ``FILL_W`` of ``sco_skew_pass`` in the copy, so the
+reference always follows the sources and is never committed, and it fails
+when that declaration is not found. Yosys elaborates both versions at the
+shipped build (L = 32, M = 16) with ``read_slang``. ``equiv_make`` pairs the wires and registers of the same name,
 the logic that both versions share is merged, and the pairs that are left
 are proved by ``equiv_simple`` with two cycles of unrolling, then by
 ``equiv_induct`` with two cycles. The fill registers differ in width, so they
@@ -1405,11 +1406,11 @@ The proof is inductive over the paired signals. It holds for every input
 sequence from any state in which the paired registers of both versions
 agree, which reset gives for the control registers. The unpaired fill
 registers are written from paired signals in every cycle, so from the second
-cycle on they hold the same sum in both versions. All 173,128 paired bits
+cycle on they hold the same sum in both versions. All 183,720 paired bits
 are proved, 1,088 of them (the fill outputs of every lane of both passes) by
 ``equiv_simple`` and the rest by the merge, and ``equiv_induct`` finds none
-left. The run took 639 s and 1.4 GB on a loaded two-core share of the
-machine (``make skew-equivalence``). With the fill word one bit narrower than
+left. The run took 396 s and 1.4 GB beside two simulation jobs
+(``make skew-equivalence``). With the fill word one bit narrower than
 its bound, the same script at L = 8, M = 4 proves none of the 272 fill
 outputs in ``equiv_simple``.
 

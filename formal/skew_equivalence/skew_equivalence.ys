@@ -1,4 +1,4 @@
-# reference unit, read from the fixed commit by make skew-equivalence
+# reference unit, the copy with fill sums two bits wider that make skew-equivalence writes
 read_slang -DSYNTHESIS -Ibuild/skew_equivalence/gold build/skew_equivalence/gold/sco_pkg.sv build/skew_equivalence/gold/sco_taps_pkg.sv build/skew_equivalence/gold/sco_skew_pkg.sv build/skew_equivalence/gold/sco_skew_pass.sv build/skew_equivalence/gold/sco_skew.sv --top sco_skew
 prep -flatten -top sco_skew
 memory_map
