@@ -208,7 +208,7 @@ tools listed in `tools/README.rst`.
 | `make test` | the model's own tests in up to four processes, beside every test of `dv/tests/tests.toml` not marked long, under Verilator (random initial state, coverage on) and the simulator |
 | `make elab` | synthesis reads the whole design on every build and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | the seven proofs in `formal/`, each within 30 minutes |
-| `make skew-equivalence` | proves `sco_skew` at (16, 12) equal to its sources at commit `6031b72`, the RTL of the long runs, read from git at run time (outside CI) |
+| `make skew-equivalence` | proves `sco_skew` at (16, 12) equal to a copy of its own sources with fill sums two bits wider, written at run time (outside CI) |
 | `make mutants` | the mutant table of the units whose tests pass; a mutant runs first under the simulator where its test does, and a run stops at its first failing check |
 | `make coverage` | merges the coverage data of `make test` and fails below 90% of lines or branches, on an unhit cover property or plan cover point, and on an exclusion without a reason or one that matches nothing (`dv/coverage/exclusions.toml`) |
 | `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 and the unit runs on every build (several processor-hours and up to 8 GB a job, outside CI) |
@@ -267,9 +267,9 @@ runs).
 | each histogram increment lands exactly once, forwarding included | proved, k-induction depth 16, base case 16 cycles, `sco_hist` at L = 8, M = 4, N = 4 | `make formal` |
 | every fault reaches freeze within 3 cycles of its source | proved, k-induction depth 6, base case 6 cycles, the fault slice of `sco_health` at L = 8, M = 4, N = 4 with every source free | `make formal` |
 | the statistics' read port grants a software read that has waited 4093 cycles before any hardware reader | proved, k-induction depth 6, base case 6 cycles, `sco_stats_port` with every request free; the same property runs as an assertion in every testbench that holds the statistics | `make formal` |
-| `sco_skew` with fill sums of W + 10 bits equal to its sources at commit `6031b72` (W + 12 bits), read from git at run time | proved at (16, 12) by Yosys's `equiv_make`, `equiv_simple -seq 2` and `equiv_induct -seq 2`: 173,128 paired bits, 1,088 of them (the fill outputs) by `equiv_simple` and the rest by merging the logic both share, 639 s and 1.4 GB beside the lint and the unit equivalence check on two cores; with the word one bit narrower the same script at L = 8, M = 4 proved none of the 272 fill outputs by `equiv_simple` and was stopped in `equiv_induct` after 5.5 minutes in all | `make skew-equivalence` |
+| `sco_skew` with fill sums of W + 10 bits equal to a copy of its own sources with W + 12 bits, written at run time | proved at (16, 12) by Yosys's `equiv_make`, `equiv_simple -seq 2` and `equiv_induct -seq 2`: 183,720 paired bits, 1,088 of them (the fill outputs) by `equiv_simple` and the rest by merging the logic both share, 396 s and 1.4 GB beside two simulation jobs; with the word one bit narrower the same script at L = 8, M = 4 proved none of the 272 fill outputs by `equiv_simple` | `make skew-equivalence` |
 | ownership of the shadow bank, spare set and histogram RAMs while adaptation runs, each software request cleared exactly once, every APB access within its wait states | proved, k-induction depth 8, base case 8 cycles, `sco_regs` at L = 8, M = 4, N = 4 with every input free; every proved property also runs as a concurrent assertion in the testbenches | `make formal` |
-| synthesis of `sco_top`, (16, 12) | worst slack +44 ps on the estimate (met), 803,823 cells, 153,149 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 254,489 µm², 242 processor-seconds and 2.7 GB on 3 threads. Before buffering, 1175 endpoints below zero, worst −268.9 ps (total −82,201 ps), with the ports timed against the clocks of `doc/interface.rst` ("Port timing") | `make synth` |
+| synthesis of `sco_top`, (16, 12) | worst slack +2 ps on the estimate (met), 867,893 cells, 166,279 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 264,225 µm², 356 processor-seconds and 3.1 GB on 3 threads. Before buffering, 1832 endpoints below zero, worst −430.4 ps (total −183,297 ps), with the ports timed against the clocks of `doc/interface.rst` ("Port timing") | `make synth` |
 | synthesis of units alone | `sco_coef` met with 6 ps to spare (60,463 cells, with the remainders of the limits), `sco_health` met with 49 ps to spare (19,969 cells), `sco_solver` with 46 ps (41,682 cells), `sco_lutpool` with 60 ps (27,397 cells), `sco_stats` with 2 ps (380,868 cells) | `make synth SYNTH_TOP=<unit>` |
 | layout of the 8-lane, 4-channel, 10-bit build, this RTL, third run of this version | 260,759 cells after synthesis with the units kept as modules, 51,595 flip-flops, 38 macros placed in columns with their halo; every net routed (443,437), 0 router DRC violations, every port with a minimum and a maximum delay. Setup +36.4 ps and hold +86.2 ps at the slow corner, setup +816.7 ps and hold +12.1 ps at the fast corner, met, with a hold repair margin of 40 ps; 60,392 hold buffers at clock tree synthesis (at the repair's buffer limit) and 64,998 after global routing. The steps took 1,169 s on 2 threads, peak 4.4 GB. With a margin of 20 ps the first run of this version missed hold at the fast corner by 7.8 ps (3 endpoints, the table macros' write data), and a second hold repair after the clock tree left 5.0 ps (1 endpoint) and two unconnected period bits in the routed `sco_core` (Known issues) | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`), from a fresh build folder |
 | equivalence of the routed netlist of that build, unit by unit | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (1 to 11 s each, at most 0.4 GB), and `sco_datapath` and `sco_top` with the modules below them as boxes (1 s each), 13 proofs. `sco_core` with its eight units as boxes is NOT EQUIVALENT: in the routed netlist bits 15 and 2 of `period_i` of `sco_solver` and `sco_stats` are left unconnected, where the synthesized netlist connects them to the period of `sco_period` (Known issues). `sco_solver` proved in 693 s (2.3 GB); `sco_stats` and `sco_skew` had no answer yet when this version was submitted (their budgets are 1,800 s each) | `make pnr` (`pnr-equivalence`) |
@@ -288,9 +288,9 @@ The results of the fourth column were measured on the RTL of release 1.0,
 before the loop changes of this version (the new step schedule with its
 remainders, re-acquisition, repeated check and degraded mode). The tests
 with a result in the last column were repeated on the RTL of commit
-`9078278`, and the others have not been. The skew unit's fill sums are proved equal to
-that RTL (`make skew-equivalence`); the coefficient unit's are not, and its
-vectors differ from the first commit with the remainders.
+`9078278`, and the others have not been. The skew unit of this version also
+subtracts the square term of the skew, so its output differs from both, and the
+coefficient unit's vectors differ from the first commit with the remainders.
 
 The 64 tests marked long in `dv/tests/tests.toml` run in `make test-long`,
 and so do the 10 tests that `make test` runs at a shortened window, at their
@@ -454,7 +454,7 @@ Misses, each listed with its best figure:
   unit is proved against its RTL, and each level with the modules below it
   as black boxes (`doc/verification.rst`, "Layout and equivalence"). The
   reset synchronizer is a unit of its own, and in its proof both flip-flops,
-  `sync_q[1]` included, have their partners. On the layout of this RTL 13 of the 17 proofs pass (eleven units, `sco_datapath` and `sco_top`), `sco_core` fails (below), and `sco_solver` is now proved (693 s); `sco_stats` and `sco_skew` had no answer yet when this version was submitted. On the layout of the version before, `sco_solver` and `sco_stats` ended without an answer (1,788 s with 198 points open, and 1,202 s); on the synthesized netlist of the whole design it had no answer after 1,490 s on one thread (5,204 points open), where synthesized alone with its inner stages kept, as the second attempt's flow did, it was proved in 827 s. Its fill sums are proved equal to those of release 1.0 at (16, 12) (`make skew-equivalence`). In the proof of `sco_core` the output `status_o[3]` has no driver in the routed netlist, because its only reader, `sco_regs`, does not read it; the proof connects it as the synthesized netlist does, and that the reader ignores it was checked by hand, not by the flow. The synthesis stages
+  `sync_q[1]` included, have their partners. On the layout of this RTL 13 of the 17 proofs pass (eleven units, `sco_datapath` and `sco_top`), `sco_core` fails (below), and `sco_solver` is now proved (693 s); `sco_stats` and `sco_skew` had no answer yet when this version was submitted. On the layout of the version before, `sco_solver` and `sco_stats` ended without an answer (1,788 s with 198 points open, and 1,202 s); on the synthesized netlist of the whole design it had no answer after 1,490 s on one thread (5,204 points open), where synthesized alone with its inner stages kept, as the second attempt's flow did, it was proved in 827 s. Its fill sums are proved to give the same outputs as sums two bits wider at (16, 12) (`make skew-equivalence`). In the proof of `sco_core` the output `status_o[3]` has no driver in the routed netlist, because its only reader, `sco_regs`, does not read it; the proof connects it as the synthesized netlist does, and that the reader ignores it was checked by hand, not by the flow. The synthesis stages
   do not serve as hints for one unit (the checker leaves out the ladder of
   the whole design as too large), and the earlier proofs of `sco_solver` and
   `sco_skew` had the stages of the unit synthesized alone; giving each large
@@ -589,11 +589,12 @@ Verification and implementation notes:
   check it through log counts only), the exclusion mask held through an
   `EXCLUDE` clear at the exclusion edge, the variation flags per window, and
   the first skew proposal of `case1_link`.
-- Before buffering, the netlist of `make synth` still has 1175 endpoints
-  below zero (worst −268.9 ps): 335 in the statistics' slot sums (the slope
-  and level products into their low words), 196 in the two skew passes,
-  242 in the solver's divider, square root, multiplier and sums, and 48 in
-  the statistics' read port. Synthesis results of one build vary by about
+- Before buffering, the netlist of `make synth` still has 1832 endpoints
+  below zero (worst −430.4 ps): 1135 in the statistics unit (slot sums,
+  variation flags, lane products and read port), 364 in the solver, 172 in
+  the fill sums and current-frame registers of the two skew passes (none in
+  their square term), 79 in the histogram unit, 41 in the coefficient unit,
+  25 in the health unit and 16 in the table pool and the gain unit. Synthesis results of one build vary by about
   ±100 ps on untouched paths from run to run, and every figure above is from
   a single run.
 - The spare port takes a write in the cycle of a spare set change no longer
