@@ -101,16 +101,7 @@ def test_token_cases_have_tokens_and_generations():
         assert tokens >= 5 and generations == tokens, name
 
 
-# known issue: with exact skews and no gain compensation the second-order
-# skew residual reaches about -68.8 dBFS at 1.8 GHz on the 4-way builds
-SECOND_ORDER = pytest.mark.xfail(
-    reason="second-order skew residual above -70 dBFS at 1.8 GHz with fixed coefficients",
-    strict=False)
-ORACLE_BUILDS = [pytest.param(text, marks=SECOND_ORDER) if text.startswith("4,") else text
-                 for text in BUILDS]
-
-
-@pytest.mark.parametrize("build_text", ORACLE_BUILDS)
+@pytest.mark.parametrize("build_text", BUILDS)
 def test_oracle_skew_spur_target(build_text):
     build = Build.parse(build_text)
     case = build_case(build, load_case(case_path("dp_skew_spur")))

@@ -279,7 +279,7 @@ runs).
 | reset from an unknown state with no initial values: every control output of `sco_top` known after reset | passes on the RTL at (16, 12) and on the routed netlist of the reduced build | `make pnr-xstart` on the layout of `make pnr` |
 | solver table program, worst case from the microcode | 62,583 (N = 10), 249,975 (N = 12) and 999,543 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
 | solver window program, worst case from the microcode | done by solve slot cycle 3376 (M = 16), 2105 (M = 8), 1477 (M = 4) against 3583, with 16·M port stalls assumed | `rtl/gen/sco_solver_ucode_gen.py`, checked by an assertion in every `make test` run |
-| interleaving spurs with exact coefficients and no loop, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −70.1 dBFS (M = 16 and 8), −68.8 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
+| interleaving spurs with exact coefficients and no loop, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −79.9 dBFS (M = 16), −80.3 dBFS (M = 8), −82.3 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
 | `.ci/run` on a clean clone | at commit `9febebc`, this version's code, on eight cores: 38 min 16 s, 224 processor-minutes by `time`; lint 12 of 12, model tests 587 passed (4 skipped on purpose, 7 expected failures), 435 testbench runs passed and 0 failed, elab 6 of 6, formal 7 of 7, coverage 218 passed (lines 923 of 924, branches 1151 of 1160), mutants 29 of 29. On two cores it was stopped unfinished at 95 minutes (Known issues) | `.ci/run` |
 
 ### Long runs
