@@ -1976,6 +1976,27 @@ scenario.
      - seed 713
      - 100, 950 and 1800
 
+Two more runs check the committed coefficients at the corners of the skew
+range, where the second-order skew term is largest. After the same
+convergence, the model applies the generation that is active at the end of
+the run, which the run matches bit for bit, to every tone of the sweep
+through its datapath and the same plant, and takes one record of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Test
+     - Build
+     - Plant
+   * - ``target_spur_skew_half_w16``
+     - (16, 12)
+     - skews +4 and −4 ps alternating on channels 0 to 7 and zero on 8 to 15,
+       gains and offsets on seed 721
+   * - ``target_spur_skew_cycle_w16``
+     - (16, 12)
+     - skews +4, 0, −4 and 0 ps repeated, gains and offsets on seed 722
+
 Target 2, convergence (``target_convergence``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2071,6 +2092,13 @@ applied by ``dv/tests/measure.py`` to the capture of a test marked
      - ``case3_alias_w12``, (16, 12), W = 12
      - worst interleaving spur of each of the 16 records of a −1 dBFS tone at
        800.012256 MHz, after 16 windows on the multitone
+     - below −70 dBFS
+   * - 1, spurs
+     - ``target_spur_skew_half_w12`` and ``target_spur_skew_cycle_w12``,
+       (16, 12), W = 12
+     - worst interleaving spur of every tone of the sweep of target 1 on the
+       generation committed after 16 windows on the multitone, under the
+       plants of ``target_spur_skew_half_w16`` and ``target_spur_skew_cycle_w16``
      - below −70 dBFS
    * - 2, convergence
      - ``target_convergence_short``, (16, 12), W = 12
