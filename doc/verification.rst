@@ -2130,7 +2130,7 @@ windows are 2^12 frames long. ``target_convergence_cycles`` counts cycles
 against the limit of 16 periods at its own W, as target 2 does at W = 16. Its
 plant is drawn within target 1's ranges on seed 612. On the RTL of this
 version it converged at cycle 16,442, the second decision point, and every
-later sweep was at or below −72.2 dBFS (``make test``). Its top-level twin
+later sweep was at or below −71.3 dBFS (``make test``). Its top-level twin
 compares the run with the model bit for bit and takes no measurement, because
 its first period runs at the reset W.
 

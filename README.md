@@ -238,16 +238,17 @@ runs).
 | target 1 on the RTL, skews +4, 0, −4, 0 ps repeated over the 16 channels, with the loop | worst −70.26 dBFS at 1.8 GHz and −73.47 dBFS at 100 MHz at commit `9078278`, both met (0.26 dB margin at 1.8 GHz). The earlier run on release 1.0 read −70.14 and −71.37 dBFS | `make test-long` (`target_spur_skew_pattern`) |
 | target 1 on the RTL in the (8, 12) and (4, 12) builds at 100, 950 and 1800 MHz, with the loop | worst −74.25 and −73.64 dBFS | `make test-long` (`target_spur_8way`, `target_spur_4way`), an earlier run |
 | DR-16 alias case on the RTL, W = 16, a −1 dBFS tone at 800.012256 MHz for 16 windows after convergence | worst interleaving spur −79.1 dBFS over the 16 records, no bad commit | `make test-long` (`case3_alias`), an earlier run |
-| the same alias case at W = 12 | worst interleaving spur −87.7 dBFS, no bad commit | `make test` (`case3_alias_w12`) |
+| the same alias case at W = 12 | worst interleaving spur −94.5 dBFS, no bad commit | `make test` (`case3_alias_w12`) |
 | target 2 on the RTL, W = 16, default coefficients, random plant skews within ±4 ps, gains ±2%, offsets ±8 LSB, −1 dBFS tone at 237, 1013 and 1787 MHz, records of 8192 frames back to back from the first valid frame | every interleaving spur below −70 dBFS from 139,264 cycles (237 and 1013 MHz) and 204,800 cycles (1787 MHz) on, against 1,048,576; worst after that −95.5, −79.7 and −71.1 dBFS; nothing excluded. At commit `9078278` the run at 237 MHz meets it from 139,264 cycles on as well, worst after that −94.46 dBFS | `make test-long` (`target_convergence_237`, `_1013`, `_1787`), an earlier run |
 | target 2 on the RTL under the eight-tone multitone, with the active coefficients applied at every decision point to 26 tones of −1 dBFS from 100 MHz to 1.8 GHz, five plant seeds and the two fixed patterns | converged from the first valid frame at 139,322 cycles (seed 1), 208,983 cycles (seeds 2 to 5), 139,322 cycles (every error at a corner, alternating signs) and 417,966 cycles (skews +4, 0, −4, 0 ps, where 1.8 GHz comes last), against 1,048,576; worst spur over the sweep points from then on −72.3 to −75.5 dBFS, and −70.13 dBFS for the skew pattern. At commit `9078278` the skew pattern converges at 417,966 cycles again, worst −70.13 dBFS from then on | `make test-long` (`target_convergence_multitone_1` to `_5`, `_corners`, `_skew_pattern`), an earlier run |
 | target 4 on the RTL, (4, 10) build, −13 dBFS multitone off the 1 MHz grid, plant code levels with 0.35 LSB RMS of DNL, one table per channel from a run of 2^18 samples, measured on the output with offset, gain and skew bypassed | residual DNL 0.060, 0.055, 0.055 and 0.059 LSB RMS for channels 0 to 3 (0.35 before correction), over the 376 to 388 codes the traffic excites, against 0.1 | `make test-long` (`target_dnl`), an earlier run |
 | target 4 on the RTL, triangle-wave multitone at 0.97 of full scale and `DISTINCT_MIN` at reset | residual DNL 0.081, 0.089, 0.091 and 0.083 LSB RMS over 943, 927, 913 and 943 of 1024 codes with at least 64 counts (89.2% to 92.1%) | `make test-long` (`target_dnl_wide`), an earlier run |
 | target 4 on the RTL, traffic that excites nearly every code, `DISTINCT_MIN` at reset, plant DNL 0.32 LSB RMS | residual DNL 0.078, 0.085, 0.087 and 0.081 LSB RMS over 96.8%, 94.6%, 93.3% and 96.2% of the codes with at least 64 counts, no sample at a rail or over range | `make test-long` (`target_dnl_triangle`), an earlier run |
 | target 4 on the RTL at W = 14, −13 dBFS multitone | residual DNL 0.061, 0.058, 0.052 and 0.065 LSB RMS | `make test` (`target_dnl_short`) |
-| convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −81.6 dBFS, at 1787 MHz) | `make test` (`target_convergence_short`) |
+| convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −98.0 dBFS, at 1787 MHz) | `make test` (`target_convergence_short`) |
+| target 1 on the RTL at the corners of the skew range, W = 12, 16 windows on the multitone from reset, then the 26 tones of the sweep on the committed generation, skews +4 and −4 ps on channels 0 to 7 and zero on 8 to 15, or +4, 0, −4, 0 ps repeated | worst −88.75 dBFS (1800 MHz) and −86.03 dBFS (1600 MHz), both simulators | `make test` (`target_spur_skew_half_w12`, `target_spur_skew_cycle_w12`) |
 | targets 1 and 2 on the model's closed loop with the loop of this version (remainders, step limits 4, 8, 8, which act within 16 windows as the reset fields 7, 10, 10 do, re-acquisition, repeated check), the same runs | target 2 met from the first window in every run; worst spur after 16 windows −81.6, −84.7 and −81.2 dBFS on seeds 1 to 3 at (16, 12), −78.4 dBFS at (8, 12) and −75.2 dBFS at (4, 12), table swaps included | `make model-targets` |
-| convergence time on the RTL, W = 12, eight-tone multitone from default coefficients, plant errors within the target ranges, six-tone sweep at every decision point | every spur below −70 dBFS from cycle 16,442 on, against 131,536 (16 periods of the window); worst later sweep −72.2 dBFS | `make test` (`target_convergence_cycles` and its top-level twin) |
+| convergence time on the RTL, W = 12, eight-tone multitone from default coefficients, plant errors within the target ranges, six-tone sweep at every decision point | every spur below −70 dBFS from cycle 16,442 on, against 131,536 (16 periods of the window); worst later sweep −71.3 dBFS | `make test` (`target_convergence_cycles` and its top-level twin) |
 | target 1 with 3 dB to spare on broadband traffic that never repeats, model's closed loop from reset at W = 16, sweeps of eleven −1 dBFS tones every fourth window, plant seed 1 | DOCSIS-like band (−15 dBFS, 108 MHz to 1.794 GHz) at (16, 12), offsets' field at 4: below −73 dBFS from window 560, worst −75.51 dBFS over windows 1025 to 2048 and −75.18 dBFS over 2049 to 2432; the same on plant seed 2 with the skews and gains ramping at the specified drift from window 1: from window 272, worst −75.66 dBFS over 2049 to 2304. Flat band noise (−9 dBFS, 5 MHz to 1.8 GHz) at the reset fields, runs stopped near window 1750 when this version was submitted: below −73 dBFS from window 236 at (16, 12) and 116 at (8, 12) to their end (worst −78.81 and −77.93 dBFS after window 1024); at (4, 12) a spur of −72.84 dBFS near window 1340, then below −73 dBFS to the end. DOCSIS-like band at (8, 12) and (4, 12), offsets' field at 4, stopped near window 818: below −73 dBFS from windows 120 and 64 on (`doc/verification.rst`, "Broadband traffic") | `make model-broadband` |
 | target 2 on the same runs: cycles from reset until every later spur is below −70 dBFS | DOCSIS-like: 22,848,808 (window 328) at (16, 12), 3,343,728 (window 48) on seed 2, 1,114,576 (window 16) at (8, 12), 557,288 (window 8) at (4, 12); flat: 9,195,252 (window 132) at (16, 12), 4,179,660 (window 60) at (8, 12), 3,343,728 (window 48) at (4, 12); against 1,048,576 (see Known issues) | `make model-broadband` |
 | commit check on steady broadband traffic, model, W = 16, windows 1025 to the end of every run above | metric 191 ± 70 per window, 1 rollback in 5,923 windows, the check repeated 9 times; no restart, no fault | `make model-broadband` |
