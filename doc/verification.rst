@@ -1995,6 +1995,27 @@ scenario.
      - seed 713
      - 100, 950 and 1800
 
+Two more runs check the committed coefficients at the corners of the skew
+range, where the second-order skew term is largest. After the same
+convergence, the model applies the generation that is active at the end of
+the run, which the run matches bit for bit, to every tone of the sweep
+through its datapath and the same plant, and takes one record of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Test
+     - Build
+     - Plant
+   * - ``target_spur_skew_half_w16``
+     - (16, 12)
+     - skews +4 and −4 ps alternating on channels 0 to 7 and zero on 8 to 15,
+       gains and offsets on seed 721
+   * - ``target_spur_skew_cycle_w16``
+     - (16, 12)
+     - skews +4, 0, −4 and 0 ps repeated, gains and offsets on seed 722
+
 Target 2, convergence (``target_convergence``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2091,6 +2112,13 @@ applied by ``dv/tests/measure.py`` to the capture of a test marked
      - worst interleaving spur of each of the 16 records of a −1 dBFS tone at
        800.012256 MHz, after 16 windows on the multitone
      - below −70 dBFS
+   * - 1, spurs
+     - ``target_spur_skew_half_w12`` and ``target_spur_skew_cycle_w12``,
+       (16, 12), W = 12
+     - worst interleaving spur of every tone of the sweep of target 1 on the
+       generation committed after 16 windows on the multitone, under the
+       plants of ``target_spur_skew_half_w16`` and ``target_spur_skew_cycle_w16``
+     - below −70 dBFS
    * - 2, convergence
      - ``target_convergence_short``, (16, 12), W = 12
      - worst interleaving spur of the records of −1 dBFS tones at 1013, 237
@@ -2121,7 +2149,7 @@ windows are 2^12 frames long. ``target_convergence_cycles`` counts cycles
 against the limit of 16 periods at its own W, as target 2 does at W = 16. Its
 plant is drawn within target 1's ranges on seed 612. On the RTL of this
 version it converged at cycle 16,442, the second decision point, and every
-later sweep was at or below −72.2 dBFS (``make test``). Its top-level twin
+later sweep was at or below −71.3 dBFS (``make test``). Its top-level twin
 compares the run with the model bit for bit and takes no measurement, because
 its first period runs at the reset W.
 
