@@ -188,8 +188,14 @@ of those rules alone, while their first implementation was being written. Where 
      - high
      - The skew unit runs a second pass on the once-corrected stream. The
        pass adds nine cycles, and the latency of 29 cycles stays within the
-       required 32.
-     - dp_skew_spur
+       required 32. Two first-order passes still leave τ²ω²/2 on the skewed
+       channels, about −68 dBFS at 1.8 GHz with the coefficients that the
+       loop commits on the multitone, so the second pass also subtracts the
+       square term of the sample's own skew.
+     - dp_skew_spur, target_spur_skew_half_w12 and
+       target_spur_skew_cycle_w12 (the loop on the multitone, then tones
+       from 100 MHz to 1.8 GHz through the committed coefficients), and
+       their W = 16 versions (long)
    * - DR-14
      - On broadband traffic the AR(2) prediction error is mostly signal. A
        flat spectrum to 1.8 GHz has lags 0.875 and 0.555 and an AR(2) error
@@ -232,7 +238,7 @@ of those rules alone, while their first implementation was being written. Where 
        half-window estimate (``HALF_K``). A −1 dBFS tone swept within ±3 MHz
        of 400, 800, 1200 and 1600 MHz passes only updates that leave spurs
        below −78 dBFS.
-     - case3_alias_w12 at W = 12, no spur above −87.7 dBFS over its 16 periods.
+     - case3_alias_w12 at W = 12, no spur above −94.5 dBFS over its 16 periods.
        case3_alias at W = 16, no spur above −79.1 dBFS, passed in the first round. Its top-level twin,
        which takes no spur measurement, passed bit for bit with the model.
    * - DR-17
