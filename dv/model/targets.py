@@ -72,6 +72,15 @@ def sweep(build, plant, generation, tables, frequencies=SWEEP_MHZ):
             for frequency, report in zip(frequencies, reports)]
 
 
+def report(final):
+    for frequency, level, label, spur in final:
+        print(f"  {frequency:7.1f} MHz: worst spur {level:6.1f} dBFS at {spur:7.1f} MHz ({label})")
+    frequency, level, _, spur = max(final, key=lambda row: row[1])
+    print(f"  target 1 (spurs below {SPUR_LIMIT} dBFS): {'pass' if level < SPUR_LIMIT else 'FAIL'} "
+          f"({level:.1f} dBFS, tone {frequency:.1f} MHz, spur {spur:.1f} MHz)")
+    return level >= SPUR_LIMIT
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="model-only runs of the spur and convergence targets")
     parser.add_argument("--build", default="16,12")
@@ -104,13 +113,8 @@ def main(argv=None):
 
         if args.exact:
             final = sweep(build, plant, exact_generation(build, plant), TablePool(build), frequencies)
-            worst = max(final, key=lambda row: row[1])
             print(f"seed {seed} [{build}] skews {args.skews} ({skews} ps), exact coefficients")
-            for frequency, level, label, spur in final:
-                print(f"  {frequency:7.1f} MHz: worst spur {level:6.1f} dBFS at {spur:7.1f} MHz ({label})")
-            print(f"  target 1 (spurs below {SPUR_LIMIT} dBFS): {'pass' if worst[1] < SPUR_LIMIT else 'FAIL'} "
-                  f"({worst[1]:.1f} dBFS, tone {worst[0]:.1f} MHz, spur {worst[3]:.1f} MHz)")
-            failed |= worst[1] >= SPUR_LIMIT
+            failed |= report(final)
             continue
 
         history = []
@@ -125,15 +129,10 @@ def main(argv=None):
         final = sweep(build, plant, core.coef.generation(), core.tables, frequencies)
         below = [index + 1 for index, level in enumerate(history) if level < SPUR_LIMIT]
         converged = below[0] if below else None
-        worst = max(final, key=lambda row: row[1])
         print(f"seed {seed} [{build}] W = {args.window_log2}: {len(core.windows)} windows on {args.traffic} "
               f"in {time.time() - start:.0f} s, skews {args.skews} ({skews} ps)")
         print("  worst spur after each window: " + " ".join(f"{level:.1f}" for level in history))
-        for frequency, level, label, spur in final:
-            print(f"  {frequency:7.1f} MHz: worst spur {level:6.1f} dBFS at {spur:7.1f} MHz ({label})")
-        print(f"  target 1 (spurs below {SPUR_LIMIT} dBFS): {'pass' if worst[1] < SPUR_LIMIT else 'FAIL'} "
-              f"({worst[1]:.1f} dBFS, tone {worst[0]:.1f} MHz, spur {worst[3]:.1f} MHz)")
-        failed |= worst[1] >= SPUR_LIMIT
+        failed |= report(final)
         if args.window_log2 == TARGET_WINDOW_LOG2:
             print(f"  target 2 (within {WINDOW_LIMIT} windows): "
                   f"{'pass' if converged is not None and converged <= WINDOW_LIMIT else 'FAIL'} "
