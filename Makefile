@@ -69,10 +69,23 @@ LONG_JOB_MEMORY_MB ?= 8000
 test-long:
 	$(VERILATOR_CACHE) SCO_JOB_MEMORY_MB=$(LONG_JOB_MEMORY_MB) python3 dv/run_tests.py --long --jobs $(NPROC)
 
+# skews at the corners of their range, on the multitone of the target scenarios, with the final
+# sweep over the tones of target 1
+CORNER_TARGETS = python3 targets.py --traffic multitone --tones target
+
 model-targets:
 	cd dv/model && python3 targets.py --window-log2 16 --windows 16 --seeds 1,2,3
 	cd dv/model && python3 targets.py --build 8,12 --window-log2 16 --windows 16 --seeds 1
 	cd dv/model && python3 targets.py --build 4,12 --window-log2 16 --windows 16 --seeds 1
+	cd dv/model && $(CORNER_TARGETS) --skews half --seeds 1,2,3
+	cd dv/model && $(CORNER_TARGETS) --skews wave --seeds 1
+	cd dv/model && $(CORNER_TARGETS) --build 8,12 --skews half --seeds 1
+	cd dv/model && $(CORNER_TARGETS) --build 4,12 --skews half --seeds 1
+	cd dv/model && $(CORNER_TARGETS) --skews corners --seeds 1,2,3
+	cd dv/model && $(CORNER_TARGETS) --build 8,12 --skews corners --seeds 1,2,3
+	cd dv/model && $(CORNER_TARGETS) --build 4,12 --skews corners --seeds 1,2,3
+	cd dv/model && for build in 16,12 8,12 4,12; do for skews in half wave alternate single corners; do \
+	  $(CORNER_TARGETS) --build $$build --skews $$skews --seeds 1,2,3 --exact || exit 1; done; done
 
 # long closed-loop runs of the model on broadband traffic that never repeats, outside continuous
 # integration, one table each in build/broadband. A W = 16 window takes 3 to 5 s, so each run takes
