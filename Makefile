@@ -81,10 +81,11 @@ model-targets:
 	cd dv/model && $(CORNER_TARGETS) --skews wave --seeds 1
 	cd dv/model && $(CORNER_TARGETS) --build 8,12 --skews half --seeds 1
 	cd dv/model && $(CORNER_TARGETS) --build 4,12 --skews half --seeds 1
+	cd dv/model && $(CORNER_TARGETS) --skews pairs --seeds 1
 	cd dv/model && $(CORNER_TARGETS) --skews corners --seeds 1,2,3
 	cd dv/model && $(CORNER_TARGETS) --build 8,12 --skews corners --seeds 1,2,3
 	cd dv/model && $(CORNER_TARGETS) --build 4,12 --skews corners --seeds 1,2,3
-	cd dv/model && for build in 16,12 8,12 4,12; do for skews in half wave alternate single corners; do \
+	cd dv/model && for build in 16,12 8,12 4,12; do for skews in half wave alternate pairs single corners; do \
 	  $(CORNER_TARGETS) --build $$build --skews $$skews --seeds 1,2,3 --exact || exit 1; done; done
 
 # long closed-loop runs of the model on broadband traffic that never repeats, outside continuous

@@ -28,7 +28,7 @@ MULTITONE_PHASES = (0.1, 1.3, 2.2, 4.0, 5.1, 0.7, 3.3, 2.9)
 TARGET_MHZ = tuple(float(frequency) for frequency in range(100, 1801, 100)) + (
     399.0, 401.0, 799.0, 801.0, 1199.0, 1201.0, 1599.0, 1601.0, 1750.0)
 
-SKEW_PATTERNS = ("drawn", "half", "wave", "alternate", "single", "corners")
+SKEW_PATTERNS = ("drawn", "half", "wave", "alternate", "pairs", "single", "corners")
 
 
 def skew_pattern(name, channels, drawn):
@@ -39,6 +39,8 @@ def skew_pattern(name, channels, drawn):
         return np.array([1.0, 0.0, -1.0, 0.0] * channels)[:channels] * SKEW_CORNER
     if name == "alternate":
         return signs * SKEW_CORNER
+    if name == "pairs":
+        return np.array([1.0, 1.0, -1.0, -1.0] * channels)[:channels] * SKEW_CORNER
     if name == "single":
         return np.where(np.arange(channels) == 0, SKEW_CORNER, 0.0)
     if name == "corners":
