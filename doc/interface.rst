@@ -115,46 +115,47 @@ at that edge shows its new value from cycle *c* + 1.
 Port timing
 ~~~~~~~~~~~
 
-Every port but ``rst_ni`` is timed against the clock as it arrives at the
-block's registers, which is ``clk_i`` delayed by the insertion delay of the
-block's clock tree. The converter, the stream sink and the APB master must
-launch and capture on that clock, which the integrator derives from the
-clock that drives ``clk_i``. Because the insertion delay changes with the
-corner, the inputs are referenced to an edge near its latest value at the slow
-corner and the outputs to an edge below its earliest value at the fast corner.
-In the layout of the reduced build (``make pnr``) the clock reaches the
-registers 437 to 530 ps after ``clk_i`` at the slow corner and 259 to 304 ps
-after it at the fast corner. The clock uncertainty is 50 ps.
+Every port but ``rst_ni`` is timed against the register clock, which is
+``clk_i`` as it arrives at the block's registers through the block's clock
+tree. The converter, the stream sink and the APB master must launch and
+capture on the register clock, which the integrator derives from the clock
+that drives ``clk_i``. The ports are timed with the register clock anywhere
+from 259 to 530 ps after ``clk_i`` at both corners, so an input may be
+launched and an output captured at any point of that range. In the layout of
+the reduced build (``make pnr``) the register clock arrives 419 to 556 ps
+after ``clk_i`` at the slow corner and 248 to 308 ps after it at the fast
+corner, which reaches up to 26 ps past that range at the slow corner and
+11 ps before it at the fast corner. The clock uncertainty is 50 ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 24 18 18
+   :widths: 60 20 20
 
    * - Ports
-     - Reference edge
      - Maximum delay
      - Minimum delay
    * - ``adc_valid_i``, ``adc_code_i``, ``adc_ovr_i``, ``m_axis_tready_i``,
        ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``,
        ``pstrb_i``, ``pprot_i``
-     - 500 ps after ``clk_i``
      - 600 ps
      - 50 ps
    * - ``m_axis_tvalid_o``, ``m_axis_tdata_o``, ``m_axis_tuser_o``,
        ``pready_o``, ``prdata_o``, ``pslverr_o``, ``irq_o``
-     - 150 ps after ``clk_i``
      - 600 ps
      - 50 ps
    * - ``rst_ni``
-     - none
      - not timed
      - not timed
 
-An input delay is the time from the reference edge to the input at the
-block's pin. An output delay is the time that the receiver needs after the
-block's pin, measured from the reference edge: its setup for the maximum, and
-its hold taken negative for the minimum. The release of ``rst_ni`` is
-synchronized inside the block (`Reset`_).
+An input delay is the time from the edge of the register clock to the input
+at the block's pin. A source must therefore change an input no sooner than
+50 ps and settle it no later than 600 ps after the edge at which it launches.
+An output delay is the time that the receiver needs after the block's pin,
+measured from the edge of the register clock at which it captures. The
+maximum is its setup time, and the minimum is its hold time taken negative,
+so a sink may need up to 600 ps of setup and a hold time of at most
+-50 ps. The release of ``rst_ni`` is synchronized inside the block
+(`Reset`_).
 
 Converter input
 ---------------

@@ -7,26 +7,26 @@ set output_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# The converter and the stream sink launch and capture with the clock as it arrives at the
-# registers, so the ports are timed against virtual clocks that carry the clock tree's insertion
-# delay as source latency, because a virtual clock's network latency is dropped once the tree is
-# built. Inputs take an edge near the latest arrival at the slow corner and outputs one below the
-# earliest at the fast corner, so that neither side needs hold buffers where the tree is shorter or
-# longer. Until the tree is built clk carries the latest arrival as its ideal latency.
-set tree_latest 500
-set tree_earliest 150
-create_clock -name clk_in -period $clock_period
-create_clock -name clk_out -period $clock_period
-set_clock_latency -source $tree_latest [get_clocks clk_in]
-set_clock_latency -source $tree_earliest [get_clocks clk_out]
-set_clock_latency $tree_latest [get_clocks clk]
-set_clock_uncertainty 50 [get_clocks {clk clk_in clk_out}]
+# The converter, the stream sink and the APB master launch and capture on the clock as it reaches
+# the block's registers. Both corners share these constraints, so the ports' virtual clock carries
+# the arrival range of both corners at once, 259 to 530 ps after clk_i, as source latency. Network
+# latency would be dropped from a virtual clock once the tree is built.
+set register_earliest 259
+set register_latest 530
+create_clock -name clk_reg -period $clock_period
+set_clock_latency -source -early $register_earliest [get_clocks clk_reg]
+set_clock_latency -source -late $register_latest [get_clocks clk_reg]
+
+# Until the tree is built, clk takes about the earliest arrival at the slow corner, where input
+# setup is tightest. Outputs leave flip-flops directly and have more than a nanosecond to spare.
+set_clock_latency 437 [get_clocks clk]
+set_clock_uncertainty 50 [get_clocks {clk clk_reg}]
 
 set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay -max $input_max -clock clk_in $inputs
-set_input_delay -min $input_min -clock clk_in $inputs
-set_output_delay -max $output_max -clock clk_out [all_outputs]
-set_output_delay -min $output_min -clock clk_out [all_outputs]
+set_input_delay -max $input_max -clock clk_reg $inputs
+set_input_delay -min $input_min -clock clk_reg $inputs
+set_output_delay -max $output_max -clock clk_reg [all_outputs]
+set_output_delay -min $output_min -clock clk_reg [all_outputs]
 
 # the reset only drives the asynchronous inputs of the two-flop synchronizer,
 # whose release is timed from its own flops
