@@ -2152,13 +2152,18 @@ routing therefore sees V4 blocked in a strip along every register-file pin
 edge (``syn/pnr/pin_access.tcl``), so that each pin is left on M4 and its via
 lands outside the macro.
 
-The ports are timed against two virtual clocks, whose source latencies of
-500 ps (inputs) and 150 ps (outputs) lie near the clock tree's latest arrival
-at the slow corner and below its earliest arrival at the fast corner. The
-clock carries 500 ps as its ideal latency until the tree is built
-(:doc:`interface`, "Port timing"). Hold repair leaves a margin of 20 ps
+The ports are timed against a virtual clock whose source latency spans the
+register clock's arrival at both corners, 259 ps early and 530 ps late. The
+clock carries 437 ps as its ideal latency until the tree is built
+(:doc:`interface`, "Port timing"). Hold repair leaves a margin of 40 ps
 (``HOLD_SLACK_MARGIN``) for the change from estimated to extracted
-parasitics.
+parasitics. After the clock tree is built, ``syn/pnr/port_hold.tcl`` repairs
+hold again with twice the stock buffer budget, and with 150 ps more hold
+uncertainty from ``clk`` to the ports' clock, which it takes back before the
+constraints are written. The placement estimate puts the output paths 50 to
+160 ps later at the fast corner than the extracted routing does, because each
+output port is driven over a long wire by a cell that the layout keeps as
+synthesized.
 
 The layout passes when all of the following hold:
 
