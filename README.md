@@ -81,9 +81,12 @@ Built and tested:
   TUSER and reports the channel. A set that was never committed gives delta 0.
 - Per-channel offset subtraction and 18-bit gain with rounding and
   saturation.
-- Skew correction in two first-order passes, each with a 15-tap
-  antisymmetric differentiator across the stitched stream and one multiplier
-  per lane, the second pass on the once-corrected stream.
+- Skew correction in two passes, each with a 15-tap antisymmetric
+  differentiator across the stitched stream and one multiplier per lane, the
+  second pass on the once-corrected stream. The second pass also subtracts
+  the square term of each sample's own skew times the second difference of
+  the once-corrected stream, which removes the gain error τ²ω²/2 that two
+  first-order passes leave.
 - AXI4-Stream output of 32 × 16-bit samples with per-lane over-range and
   parity flags in TUSER, and overrun detection when TREADY is low.
 - Generation token: every stage loads its coefficients, maps and bypass bits
@@ -247,7 +250,6 @@ runs).
 | target 4 on the RTL at W = 14, −13 dBFS multitone | residual DNL 0.061, 0.058, 0.052 and 0.065 LSB RMS | `make test` (`target_dnl_short`) |
 | convergence on the RTL, W = 12, plant errors within the target ranges | every interleaving spur below −70 dBFS on the three tones measured after convergence (worst −98.0 dBFS, at 1787 MHz) | `make test` (`target_convergence_short`) |
 | target 1 on the RTL at the corners of the skew range, W = 12, 16 windows on the multitone from reset, then the 26 tones of the sweep on the committed generation, skews +4 and −4 ps on channels 0 to 7 and zero on 8 to 15, or +4, 0, −4, 0 ps repeated | worst −88.75 dBFS (1800 MHz) and −86.03 dBFS (1600 MHz), both simulators | `make test` (`target_spur_skew_half_w12`, `target_spur_skew_cycle_w12`) |
-| targets 1 and 2 on the model's closed loop with the loop of this version (remainders, step limits 4, 8, 8, which act within 16 windows as the reset fields 7, 10, 10 do, re-acquisition, repeated check), the same runs | target 2 met from the first window in every run; worst spur after 16 windows −81.6, −84.7 and −81.2 dBFS on seeds 1 to 3 at (16, 12), −78.4 dBFS at (8, 12) and −75.2 dBFS at (4, 12), table swaps included | `make model-targets` |
 | convergence time on the RTL, W = 12, eight-tone multitone from default coefficients, plant errors within the target ranges, six-tone sweep at every decision point | every spur below −70 dBFS from cycle 16,442 on, against 131,536 (16 periods of the window); worst later sweep −71.3 dBFS | `make test` (`target_convergence_cycles` and its top-level twin) |
 | target 1 with 3 dB to spare on broadband traffic that never repeats, model's closed loop from reset at W = 16, sweeps of eleven −1 dBFS tones every fourth window, plant seed 1 | DOCSIS-like band (−15 dBFS, 108 MHz to 1.794 GHz) at (16, 12), offsets' field at 4: below −73 dBFS from window 560, worst −75.51 dBFS over windows 1025 to 2048 and −75.18 dBFS over 2049 to 2432; the same on plant seed 2 with the skews and gains ramping at the specified drift from window 1: from window 272, worst −75.66 dBFS over 2049 to 2304. Flat band noise (−9 dBFS, 5 MHz to 1.8 GHz) at the reset fields, runs stopped near window 1750 when this version was submitted: below −73 dBFS from window 236 at (16, 12) and 116 at (8, 12) to their end (worst −78.81 and −77.93 dBFS after window 1024); at (4, 12) a spur of −72.84 dBFS near window 1340, then below −73 dBFS to the end. DOCSIS-like band at (8, 12) and (4, 12), offsets' field at 4, stopped near window 818: below −73 dBFS from windows 120 and 64 on (`doc/verification.rst`, "Broadband traffic") | `make model-broadband` |
 | target 2 on the same runs: cycles from reset until every later spur is below −70 dBFS | DOCSIS-like: 22,848,808 (window 328) at (16, 12), 3,343,728 (window 48) on seed 2, 1,114,576 (window 16) at (8, 12), 557,288 (window 8) at (4, 12); flat: 9,195,252 (window 132) at (16, 12), 4,179,660 (window 60) at (8, 12), 3,343,728 (window 48) at (4, 12); against 1,048,576 (see Known issues) | `make model-broadband` |
@@ -256,7 +258,8 @@ runs).
 | drift after settling, model, (16, 12), DOCSIS-like band, from window 2049 | ramps of 2.5 · 10^−5 ps and 1.5 · 10^−7 of gain a window, and of 10^−4 ps and 6 · 10^−7, for 384 windows: worst spur −75.17 and −74.10 dBFS (−75.18 dBFS without a ramp); a step of every skew by up to ±1 ps and every gain by up to ±0.5%: gains restarted at window 2064, skews at 2067, every spur below −70 dBFS again from window 2208, 160 windows after the step | `make model-broadband` (`docsis_16_12` and its branches) |
 | a step of the plant errors after settling, W = 12, restart limits scaled to the window | restart logged, every spur −73.0 dBFS four windows after the step; with the restart off the model reads −53.7 dBFS | `make test` (`restart`, `restart_none` and their top-level twins) |
 | 4-way build with a channel excluded, interferer at 3fs/8, near it, and a tone at fs/8 | gain and skew hold (degraded mode), nothing commits to them, sweeps afterwards −94.4, −92.2 and −89.4 dBFS | `make test` (`interferer_three_eighths_four`, `interferer_near_three_eighths_four`, `eighth_tone_excluded`) |
-| targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M), measured through the coefficients and the tables the loop has committed | target 2 met from the first window in every run; worst spur after 16 windows −81.8, −85.3 and −81.7 dBFS on seeds 1 to 3 at (16, 12), −78.8 dBFS at (8, 12) and −75.3 dBFS at (4, 12), table swaps included | `make model-targets` |
+| targets 1 and 2 on the model's closed loop, W = 16, 16 windows, random skews within ±4 ps, gains ±2%, offsets ±8 LSB, four −13 dBFS traffic tones, then eleven −1 dBFS tones from 100 MHz to 1.8 GHz away from k·fs/(2M), measured through the coefficients and the tables the loop has committed | target 2 met from the first window in every run; worst spur over the final sweep −92.8, −90.2 and −94.2 dBFS on seeds 1 to 3 at (16, 12), −92.6 dBFS at (8, 12) and −88.4 dBFS at (4, 12), table swaps included (−81.8, −85.3, −81.7, −78.8 and −75.3 dBFS before the square term of the skew) | `make model-targets` |
+| target 1 on the model at the corners of the skew range, eight-tone multitone at −13 dBFS RMS for 16 windows from reset, then 38 tones of −1 dBFS from 100 MHz to 1.8 GHz through the committed coefficients, and the same tones through the plant's exact coefficients; patterns +4/−4 ps on half the channels, +4, 0, −4, 0, +4/−4 on every channel, +4, +4, −4, −4, one channel at +4 ps and random ±4 ps signs (three seeds), in the (16, 12), (8, 12) and (4, 12) builds | every row met. Through the loop the worst is −75.0 dBFS (random signs, (4, 12), seed 3) at W = 12 and W = 16; with exact coefficients −71.5 dBFS (+4, +4, −4, −4 at 1.8 GHz). The first pattern reads −85.4 to −90.8 dBFS through the loop. Without the square term (a copy of the model) the first pattern failed through the loop at −68.1 to −68.3 dBFS and the second with exact coefficients at −66.8 dBFS | `make model-targets` |
 | table swaps in the (4, 12) build under the closed loop of `make model-targets`, spur sweep of eleven −1 dBFS tones at every decision point | worst −74.8 dBFS over the 165 records after the first 11 (the loop's first windows), table swaps included; the table program before its trend removal failed this test at −62.7 dBFS from window 9 | `make test-long` (`table_swap_tone`), an earlier run |
 | interferers above fs/6 (fs/4, 6.35 GHz, 4800.02 MHz) with one channel stuck, one dead, or two excluded, then an in-band tone, in the 4-, 8- and 16-way builds | nothing commits while an interferer is present; afterwards the worst spur is −95.5, −93.7 and −92.1 dBFS (stuck), −88.4, −86.6 and −90.7 dBFS (dead) and −81.0, −81.3 and −81.1 dBFS (pair) in the 4-, 8- and 16-way builds | `make test` (`interferer_stuck_bands`, `interferer_dead_bands`, `interferer_pair_bands` and their top-level twins) |
 | dead channel under the eight-tone multitone at the reset configuration, from power-up and after convergence (also 1000 LSB above mid-scale); with an interferer above fs/6; under a −1 dBFS tone at 400 MHz + 20 Hz | excluded within the bound of `doc/health.rst`; nothing excluded while the interferer is present or under the 400 MHz tone; every target scenario fails on any exclusion | `make test` (`dead_broadband`, `dead_broadband_converged`, `dead_with_interferer`, `dead_tone400` and their top-level twins), `make test-long` (`top_case2_tone400`, 8,990,792 checks on the RTL of release 1.0) |
@@ -559,7 +562,17 @@ it:
   tables still hold 0.2 to 0.5 LSB RMS of noise (about 1.4 LSB in
   `case3_alias`), which adds no spur above the target. A histogram that is
   not smooth still passes the run verdict.
-- `target_spur_skew_pattern` meets target 1 at 1.8 GHz by 0.14 dB.
+- `target_spur_skew_pattern` met target 1 at 1.8 GHz by 0.26 dB on the skew
+  unit without the square term and has not been repeated on this RTL. On the
+  model's closed loop the same pattern now reads −89.1 dBFS at W = 16
+  (`make model-targets`), and `target_spur_skew_cycle_w12` reads −86.0 dBFS
+  on the RTL (`make test`). The test of this pattern passes without the
+  square term as well (−70.1 dBFS on the model), so only the test of the
+  first pattern (`target_spur_skew_half_w12`, −68.0 dBFS without it) fails
+  before the mend.
+- With exact coefficients the pattern +4, +4, −4, −4 ps reads −71.5 dBFS at
+  1.8 GHz on the model in every build, the least margin of the corner
+  patterns (`make model-targets`). The loop reads −75.1 dBFS on it.
 
 Verification and implementation notes:
 
