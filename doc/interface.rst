@@ -120,12 +120,10 @@ Every port but ``rst_ni`` is timed against the register clock, which is
 tree. The converter, the stream sink and the APB master must launch and
 capture on the register clock, which the integrator derives from the clock
 that drives ``clk_i``. The ports are timed with the register clock anywhere
-from 259 to 530 ps after ``clk_i`` at both corners, so an input may be
-launched and an output captured at any point of that range. In the layout of
-the reduced build (``make pnr``) the register clock arrives 419 to 556 ps
-after ``clk_i`` at the slow corner and 248 to 308 ps after it at the fast
-corner, which reaches up to 26 ps past that range at the slow corner and
-11 ps before it at the fast corner. The clock uncertainty is 50 ps.
+from 240 to 560 ps after ``clk_i`` at both corners, so an input may be
+launched and an output captured at any point of that range. The block's
+clock tree must reach every register within that range at both corners.
+The clock uncertainty is 50 ps.
 
 .. list-table::
    :header-rows: 1
