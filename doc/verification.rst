@@ -2205,17 +2205,27 @@ module's output port or the input of a module below it
 unread keeps its logic. Each unit is proved against its RTL with every input
 free. Each level is then proved with the modules below it as black boxes,
 compared at their pins, and since every box has been proved equal to its RTL
-at those pins, the whole routed netlist is equal to the RTL. Where a box output is left open in the routed level, or drives a
-buffer while the net that went on to box inputs has lost its driver, the
-proof of the level connects that net to the box output again as the
-synthesized netlist has it (``syn/pnr/cut_netlist.py``). Such a net reaches
-only box inputs that the routed box does not read, and the proof of that box
-shows that its outputs do not depend on them. An output of the level that a
-box fed straight, and that the layout left without a driver, is connected the
-same way. That the level above does not read such an output is not checked
-by the flow. The reset synchronizer is a
-unit of its own, so its two flip-flops are matched in its own proof, and
-every other unit takes the synchronized reset as a free input.
+at those pins, the whole routed netlist is equal to the RTL.
+
+The written netlist of the layout can leave a module pin open where no cell
+inside the module reads it. Buffering during placement, clock tree synthesis
+and global routing rebuilds such a net from its cell pins, and the routed
+database keeps every cell load of the net. Before a level is proved, each pin
+that the layout left open in this way (a box output whose net lost its
+driver, a box input, or an output of the level that a box fed straight) is
+connected again as the synthesized netlist has it
+(``syn/pnr/cut_netlist.py``). This is allowed only where nothing reads the
+net. Every reader must be a box input, or an input of a module in a level
+above, on which the routed netlist of that module and of each module below
+it has no cell load. A cell or an assignment that reads the net, an output
+of the top, or a statement that cannot be parsed fails the proof of the
+level. The proof of the box cannot show this, because the box is proved with
+every input free. Each net connected again is listed with its readers in the
+summary of the proofs.
+
+The reset synchronizer is a unit of its own, so its two flip-flops are
+matched in its own proof, and every other unit takes the synchronized reset
+as a free input.
 
 Synthesis for the layout keeps every register bit that equals another, such
 as the sign copies of a product or sum whose range is narrower than its word.

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Writes the part of a hierarchical netlist below one module, with chosen modules left as boxes."""
 import argparse
+import bisect
 import pathlib
 import re
 import sys
@@ -46,15 +47,23 @@ def connections(body, kind):
     return found
 
 
-def output_ports(module_text):
-    return {name.strip() for names in re.findall(r"^\s*output\s+(?:wire\s+)?(?:\[[^]]*\]\s*)?([^;]+);",
+def ports(module_text, direction):
+    return {name.strip() for names in re.findall(rf"^\s*{direction}\s+(?:wire\s+)?(?:\[[^]]*\]\s*)?([^;]+);",
                                                module_text, re.M) for name in names.split(",")}
+
+
+def output_ports(module_text):
+    return ports(module_text, "output")
+
+
+def input_ports(module_text):
+    return ports(module_text, "input")
 
 
 def restore(body, reference, boxes):
     """Connects again the box outputs that the layout left open (_NC nets) where the same bit of the
-    reference netlist drove a net that is now without a driver. Such a net reaches only box inputs
-    that the box does not read, which the proof of the box shows."""
+    reference netlist drove a net that is now without a driver. Returns the patched body and, for
+    each such net, the box pin, the net and whether the net is an output port of the level."""
     driven = set()
     for pin, net in re.findall(r"\.(\w+)\s*\(\s*([^(){},]+?)\s*\)", body):
         if pin in OUTPUT_PINS:
@@ -87,13 +96,224 @@ def restore(body, reference, boxes):
                         body = re.sub(rf"^(?!\s*wire\b)(.*?)(?<![\w$]){re.escape(net)}(?![\w$])",
                                       lambda match: match.group(1) + was, body, count=1, flags=re.M)
                     else:
-                        # the box output now drives a buffer, and the stub that went on to unread box
-                        # inputs is left without a driver
+                        # the box output now drives a buffer, and the stub that went on to box inputs
+                        # is left without a driver
                         body = re.sub(rf"^(?!\s*wire\b)(.*?)(?<![\w$]){re.escape(was)}(?![\w$])",
                                       lambda match: match.group(1) + net, body, flags=re.M)
                     driven.add(was)
-                    restored.append(f"{instance}.{port}[{len(nets) - 1 - index}] to {was}")
+                    restored.append((f"{instance}.{port}[{len(nets) - 1 - index}]", was, own))
     return body, restored
+
+
+def reconnect_inputs(body, reference, boxes, inputs):
+    """Connects box input bits that the layout left open (_NC nets) to the net that the reference
+    netlist gives them. Returns the patched body and each box pin with its open net."""
+    reconnected = []
+    for kind in boxes:
+        theirs = connections(reference, kind)
+        for instance, ports in connections(body, kind).items():
+            for port, nets in ports.items():
+                old = theirs.get(instance, {}).get(port)
+                if port not in inputs[kind] or not old or len(old) != len(nets):
+                    continue
+                for index, (net, was) in enumerate(zip(nets, old)):
+                    if not net.startswith("_NC") or was.startswith("_NC"):
+                        continue
+                    body = re.sub(rf"^(?!\s*wire\b)(.*?)(?<![\w$]){re.escape(net)}(?![\w$])",
+                                  lambda match: match.group(1) + was, body, count=1, flags=re.M)
+                    reconnected.append((f"{instance}.{port}[{len(nets) - 1 - index}]", net, was))
+    return body, reconnected
+
+
+DECLARATION = re.compile(r"(input|output|inout|wire)\s+(?:\[(\d+):(\d+)\]\s*)?(.*)", re.S)
+STATEMENT = re.compile(r"(\\\S+|[A-Za-z_][\w$]*)\s+(?:#\s*\(.*?\)\s*)?(\\\S+|[A-Za-z_][\w$\[\]\.]*)\s*\((.*)\)", re.S)
+PIN = re.compile(r"\.(\w+)\s*\(([^()]*)\)")
+
+
+UNKNOWN = "?"
+
+
+def plain(name):
+    name = name.strip()
+    return name[1:] if name.startswith("\\") else name
+
+
+def places(text, word):
+    """Where a whole identifier occurs in a text."""
+    at = text.find(word)
+    while at >= 0:
+        end = at + len(word)
+        if (at == 0 or not (text[at - 1].isalnum() or text[at - 1] in "_$")) and \
+                (end == len(text) or not (text[end].isalnum() or text[end] in "_$")):
+            yield at
+        at = text.find(word, end)
+
+
+class Readers:
+    """Who reads a net bit of a module of the routed netlist, down through the modules below it."""
+
+    def __init__(self, found):
+        self.found = found
+        self.parsed = {}
+        self.memo = {}
+
+    def module(self, name):
+        """Widths and directions of the declared nets, the statements with where each begins, and the
+        text that they come from."""
+        if name not in self.parsed:
+            text = self.found[name]
+            inner = text[text.find(";") + 1:text.rfind("endmodule")]
+            widths, directions, starts, statements = {}, {}, [], []
+            offset = 0
+            for piece in inner.split(";"):
+                statement = piece.strip()
+                declaration = DECLARATION.fullmatch(statement)
+                if declaration:
+                    kind, high, low, names = declaration.groups()
+                    for each in names.split(","):
+                        widths[plain(each)] = (int(high), int(low)) if high else None
+                        if kind != "wire":
+                            directions[plain(each)] = kind
+                starts.append(offset)
+                statements.append(None if declaration else statement)
+                offset += len(piece) + 1
+            self.parsed[name] = (widths, directions, starts, statements, inner)
+        return self.parsed[name]
+
+    def bits(self, expression, widths):
+        expression = expression.strip()
+        if expression.startswith("{"):
+            return [bit for part in expression[1:-1].split(",") for bit in self.bits(part, widths)]
+        constant = re.fullmatch(r"(\d*)'[sS]?[bBoOdDhH][\w]+", expression)
+        if constant:
+            return [None] * int(constant.group(1) or 32)
+        select = re.fullmatch(r"([A-Za-z_][\w$]*)\s*\[(\d+)(?::(\d+))?\]", expression)
+        if select:
+            name, high, low = plain(select.group(1)), int(select.group(2)), select.group(3)
+            if low is None:
+                return [f"{name}[{high}]"]
+            low = int(low)
+            step = -1 if high >= low else 1
+            return [f"{name}[{index}]" for index in range(high, low + step, step)]
+        if not re.fullmatch(r"\\\S+|[A-Za-z_][\w$]*", expression):
+            return [UNKNOWN] if expression else []
+        name = plain(expression)
+        if widths.get(name):
+            high, low = widths[name]
+            step = -1 if high >= low else 1
+            return [f"{name}[{index}]" for index in range(high, low + step, step)]
+        return [name]
+
+    def port_bit(self, module, port, index):
+        width = self.module(module)[0].get(port)
+        if not width:
+            return port
+        high, low = width
+        return f"{port}[{low + index if high >= low else low - index}]"
+
+    def readers(self, module, bit):
+        """Each statement of the module that reads the bit: cell pins, module inputs, assigns, and
+        any statement naming it that could not be parsed."""
+        widths, _, starts, statements, inner = self.module(module)
+        found = []
+        named = sorted({bisect.bisect_right(starts, at) - 1 for at in places(inner, bit.split("[")[0])})
+        for statement in (statements[index] for index in named if index >= 0 and statements[index]):
+            if statement.startswith("assign"):
+                if bit in self.bits(statement.partition("=")[2], widths):
+                    found.append(("assign", statement))
+                continue
+            instance = STATEMENT.fullmatch(statement)
+            if not instance:
+                found.append(("unparsed", " ".join(statement.split())[:120]))
+                continue
+            kind, name = plain(instance.group(1)), plain(instance.group(2))
+            pins = PIN.findall(instance.group(3))
+            if PIN.sub("", instance.group(3)).strip(", \n\t") or \
+                    any(UNKNOWN in self.bits(expression, widths) for _, expression in pins):
+                found.append(("unparsed", " ".join(statement.split())[:120]))
+                continue
+            for pin, expression in pins:
+                expanded = self.bits(expression, widths)
+                for position, each in enumerate(expanded):
+                    if each != bit:
+                        continue
+                    if kind in self.found:
+                        if self.module(kind)[1].get(pin) != "output":
+                            child = self.port_bit(kind, pin, len(expanded) - 1 - position)
+                            found.append(("module", kind, name, child))
+                    elif pin not in OUTPUT_PINS:
+                        found.append(("cell", kind, name, pin))
+        return found
+
+    def loads(self, module, bit):
+        """The loads of a net bit inside a module and every module below it, by hierarchical pin."""
+        key = (module, bit)
+        if key not in self.memo:
+            self.memo[key] = []
+            result = []
+            for reader in self.readers(module, bit):
+                if reader[0] == "module":
+                    _, kind, name, child = reader
+                    result += [f"{name}/{load}" for load in self.loads(kind, child)]
+                elif reader[0] == "cell":
+                    result.append(f"{reader[2]}/{reader[3]}")
+                else:
+                    result.append(f"{reader[0]} {reader[1]}")
+            self.memo[key] = result
+        return self.memo[key]
+
+    def parents(self, module):
+        """Each instance of the module in another one, with its connections."""
+        for name in self.found:
+            if name == module or not any(True for _ in places(self.found[name], module)):
+                continue
+            widths, _, _, statements, _ = self.module(name)
+            for statement in statements:
+                instance = STATEMENT.fullmatch(statement or "")
+                if instance and plain(instance.group(1)) == module:
+                    yield name, plain(instance.group(2)), PIN.findall(instance.group(3)), widths
+
+    def unread(self, module, bit, outside=True):
+        """Notes on each reader of a net bit of a module, and whether none of them reads it. A reader
+        is unread only if it is the input of a module whose routed netlist has no load on it; a
+        cell, an assign or an output of the top reads it."""
+        notes = []
+        quiet = True
+        for reader in self.readers(module, bit):
+            if reader[0] == "module":
+                _, kind, name, child = reader
+                loads = self.loads(kind, child)
+                if loads:
+                    quiet = False
+                    notes.append(f"{name}.{child} read by {name}/" + f", {name}/".join(loads[:4]))
+                else:
+                    notes.append(f"{name}.{child} (no load in the routed {kind})")
+            elif reader[0] == "cell":
+                quiet = False
+                notes.append(f"read by {reader[2]}/{reader[3]} ({reader[1]})")
+            else:
+                quiet = False
+                notes.append(f"read by {reader[0]} {reader[1]}")
+        if outside and self.module(module)[1].get(bit.split("[")[0]) == "output":
+            parents = list(self.parents(module))
+            if not parents:
+                quiet = False
+                notes.append(f"{bit} is an output of the top")
+            for parent, instance, pins, widths in parents:
+                port, _, index = bit.partition("[")
+                expression = dict(pins).get(port)
+                expanded = self.bits(expression, widths) if expression is not None else []
+                width = self.module(module)[0].get(port)
+                position = (width[0] - int(index[:-1]) if width[0] >= width[1] else int(index[:-1]) - width[0]) \
+                    if width else 0
+                outer = expanded[position] if position < len(expanded) else None
+                if outer is None:
+                    notes.append(f"{parent}/{instance}.{bit} open")
+                    continue
+                more, outer_quiet = self.unread(parent, outer)
+                quiet = quiet and outer_quiet
+                notes += [f"{parent}: {note}" for note in more] or [f"{parent}/{instance}.{bit} unread"]
+        return notes, quiet
 
 
 def main():
@@ -134,20 +354,33 @@ def main():
         print(f"{args.top} holds no instance of {', '.join(unused)}", file=sys.stderr)
         return 1
 
-    restored = []
+    # Open nets are connected again only where nothing reads them. A box is proved against its RTL
+    # with every input free, so that proof says nothing of which inputs it reads.
+    notes = []
+    refused = 0
     if args.restore_from and args.box:
         reference = modules(args.restore_from.read_text())
+        readers = Readers(dict(found))
+        outputs = {box: output_ports(found[box]) for box in args.box}
+        inputs = {box: input_ports(found[box]) for box in args.box}
         for name in kept:
-            if name in reference:
-                boxes = {box: output_ports(found[box]) for box in args.box}
-                found[name], more = restore(found[name], reference[name], boxes)
-                restored += [f"{name}: {line}" for line in more]
+            if name not in reference:
+                continue
+            found[name], restored = restore(found[name], reference[name], outputs)
+            found[name], reconnected = reconnect_inputs(found[name], reference[name], args.box, inputs)
+            opened = [(f"{pin} open, {net} connected to it", net, own) for pin, net, own in restored]
+            opened += [(f"{pin} open, connected to {was}", net, False) for pin, net, was in reconnected]
+            for line, net, own in opened:
+                reasons, quiet = readers.unread(name, net, outside=own)
+                refused += not quiet
+                notes.append(f"{'unread' if quiet else 'READ'} {name}: {line}; " + "; ".join(reasons or ["no reader"]))
 
     args.output.write_text("".join(found[name] for name in reversed(kept)))
-    print(f"{args.top}: {len(kept)} modules, {len(args.box)} boxes, {len(restored)} box outputs connected again")
-    for line in restored:
+    print(f"{args.top}: {len(kept)} modules, {len(args.box)} boxes, {len(notes)} open nets connected again, "
+          f"{refused} of them read")
+    for line in notes:
         print(f"  {line}")
-    return 0
+    return 1 if refused else 0
 
 
 if __name__ == "__main__":
