@@ -65,6 +65,8 @@ def prove(module, boxes, netlist, source, args, ref_folder):
         cut += ["--restore-from", str(args.before)]
     if run(cut, folder / "cut.log"):
         return "no netlist", (folder / "cut.log").read_text().strip()
+    # every open net that the cut connected again, with the readers that show it unread
+    opened = [line.strip() for line in (folder / "cut.log").read_text().splitlines()[1:]]
 
     job = [sys.executable, str(TOOLS / "eqcheck_job.py"), "--findings", str(inputs / "findings.txt"),
            "--top", module, "--netlist", "in/netlist.v", "--budget", str(args.budget),
@@ -101,7 +103,9 @@ def prove(module, boxes, netlist, source, args, ref_folder):
     except (OSError, ValueError, KeyError, TypeError, IndexError):
         pass
     memory = f"{int(peak) / 1048576:.1f} GB" if peak.isdigit() else "peak unknown"
-    return status, f"{wall:.0f} s, {memory}{unmatched}; {verdict[:300]}"
+    connected = f", {len(opened)} open nets connected again, none read" if opened else ""
+    return status, f"{wall:.0f} s, {memory}{unmatched}{connected}; {verdict[:300]}" + \
+        "".join(f"\n  {line}" for line in opened)
 
 
 def main():
