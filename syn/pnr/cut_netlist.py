@@ -238,7 +238,10 @@ class Readers:
                     if each != bit:
                         continue
                     if kind in self.found:
-                        if self.module(kind)[1].get(pin) != "output":
+                        direction = self.module(kind)[1].get(pin)
+                        if direction is None:
+                            found.append(("unparsed", f"{kind} {name} has no port {pin}"))
+                        elif direction != "output":
                             child = self.port_bit(kind, pin, len(expanded) - 1 - position)
                             found.append(("module", kind, name, child))
                     elif pin not in OUTPUT_PINS:
