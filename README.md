@@ -284,7 +284,7 @@ runs).
 | solver table program, worst case from the microcode | 62,583 (N = 10), 249,975 (N = 12) and 999,543 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
 | solver window program, worst case from the microcode | done by solve slot cycle 3376 (M = 16), 2105 (M = 8), 1477 (M = 4) against 3583, with 16·M port stalls assumed | `rtl/gen/sco_solver_ucode_gen.py`, checked by an assertion in every `make test` run |
 | interleaving spurs with exact coefficients and no loop, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −79.9 dBFS (M = 16), −80.3 dBFS (M = 8), −82.3 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
-| `.ci/run` on a clean clone | at commit `9febebc`, this version's code, on eight cores: 38 min 16 s, 224 processor-minutes by `time`; lint 12 of 12, model tests 587 passed (4 skipped on purpose, 7 expected failures), 435 testbench runs passed and 0 failed, elab 6 of 6, formal 7 of 7, coverage 218 passed (lines 923 of 924, branches 1151 of 1160), mutants 29 of 29. On two cores it was stopped unfinished at 95 minutes (Known issues) | `.ci/run` |
+| `.ci/run` on a clean clone | at commit `1242f50`, this version's code and tests, on eight cores shared with two layout runs: 42 min 22 s, 233 processor-minutes by `time`; lint 12 of 12, model tests 602 passed (4 skipped on purpose, 5 expected failures), 446 testbench runs passed and 0 failed, elab 6 of 6, formal 7 of 7, coverage 219 passed (lines 929 of 930, branches 1153 of 1162), mutants 29 of 29. Not run on two cores (Known issues) | `.ci/run` |
 
 ### Long runs
 
@@ -484,20 +484,15 @@ Misses, each listed with its best figure:
   for 43,243 endpoints), largely because the 50 ps clock uncertainty also
   applies to hold, and global routing's repair adds 64,998 more.
 - CI time on two cores. CI must finish within 90 minutes on a machine
-  pinned to two cores, and it does not. A clean clone of this version,
-  with every process of `.ci/run` held on two processors by `taskset` and
-  every other process of the machine held off them, was stopped after
-  95 minutes: `make lint` (12 of 12), `make elab` (6 of 6) and
-  `make formal` (7 of 7) had passed, and `make test` had written 285 of
-  its 435 run logs, none of them failing, with the vector generation, the
-  coverage step and the mutants still to come. At that pace the rest
-  would take more than another hour (an estimate, not run to the end). Holding each simulator run
-  on one processor (this version) cut the simulator's processor time by
-  about 30% and is not enough. The rest to cut is the Verilator builds
-  (about 45 processor-minutes with a warm compiler cache, about twice
-  that in a clean clone), the vector generation of the model, which runs
-  for every top-level scenario and build of a clean clone, and the
-  scenarios that run under both simulators.
+  pinned to two cores, and it does not. A clean clone of the version
+  before, with every process of `.ci/run` held on two processors by
+  `taskset`, was stopped after 95 minutes with `make test` about two thirds
+  done. This version was not run on two cores. Its clean-clone run on eight
+  cores took 233 processor-minutes, so two cores need at least 117 minutes
+  (an estimate from processor time, not a run). The rest to cut is the
+  Verilator builds, the vector generation of the model, which runs for
+  every top-level scenario and build of a clean clone, and the scenarios
+  that run under both simulators.
 
 Calibration limits, each stated in the specification with a test that shows
 it:
