@@ -2226,6 +2226,11 @@ The layout passes when all of the following hold:
    * - no negative setup or hold slack at the slow (WC) and fast (BC) corner,
        on extracted parasitics
      - the sign-off timing
+   * - at each corner, the rising edge of ``clk_i`` reaches every register
+       clock pin (flip-flops and macros) within the register clock range
+       that the ports are timed against (:doc:`interface`, "Port timing")
+     - the sign-off timing, or a measurement on the finished layout where
+       its sign-off report predates the check
    * - a minimum and a maximum delay on every port bit but the clock
      - the final constraints
    * - every macro of the netlist placed, no two closer than the halo

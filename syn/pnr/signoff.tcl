@@ -1,13 +1,16 @@
 # sign-off figures of the routed layout, one name and value a line, from the extracted parasitics
 
+source [file join [file dirname [info script]] clock_arrival.tcl]
+
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
-# slack at each corner
+# slack and clock arrival at each corner
 foreach corner $::env(CORNERS) {
   puts $report "setup_worst_slack $corner [worst_slack -max -corner $corner]"
   puts $report "setup_tns $corner [total_negative_slack -max -corner $corner]"
   puts $report "hold_worst_slack $corner [worst_slack -min -corner $corner]"
   puts $report "hold_tns $corner [total_negative_slack -min -corner $corner]"
+  write_clock_arrival $report $corner
 }
 puts $report "setup_violations [sta::endpoint_violation_count max]"
 puts $report "hold_violations [sta::endpoint_violation_count min]"
