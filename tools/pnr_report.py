@@ -25,22 +25,52 @@ def text(path):
         return handle.read()
 
 
-def signoff(path, corners):
+ARRIVAL_KEYS = {"clock_arrival_earliest": 1, "clock_arrival_latest": 1}
+
+
+def figure_lines(path, keys):
     figures = {}
     for number, line in enumerate(text(path).splitlines(), 1):
         words = line.split()
         if not words:
             continue
         key = words[0]
-        if key not in SIGNOFF_KEYS or len(words) != 2 + SIGNOFF_KEYS[key] \
+        if key not in keys or len(words) != 2 + keys[key] \
                 or not re.fullmatch(NUMBER, words[-1]):
             raise Unread(f"{path}:{number}: cannot parse '{line}'")
         figures[tuple(words[:-1])] = float(words[-1])
-    for key, corner_count in SIGNOFF_KEYS.items():
+    return figures
+
+
+def require(figures, keys, corners, path):
+    for key, corner_count in keys.items():
         for name in [(key, corner) for corner in corners] if corner_count else [(key,)]:
             if name not in figures:
                 raise Unread(f"{path}: no line for {' '.join(name)}")
+
+
+def signoff(path, corners, arrival):
+    """Sign-off figures, with the clock arrival from the arrival report where the sign-off report
+    has none."""
+    figures = figure_lines(path, {**SIGNOFF_KEYS, **ARRIVAL_KEYS})
+    require(figures, SIGNOFF_KEYS, corners, path)
+    if not any(name[0] in ARRIVAL_KEYS for name in figures) and arrival:
+        figures.update(figure_lines(arrival, ARRIVAL_KEYS))
+        path = arrival
+    require(figures, ARRIVAL_KEYS, corners, path)
     return figures
+
+
+def register_range(sdc):
+    """Arrival range of the register clock that the ports are timed against."""
+    body = text(sdc)
+    bounds = []
+    for name in ("register_earliest", "register_latest"):
+        match = re.search(rf"^set\s+{name}\s+({NUMBER})\s*$", body, re.M)
+        if not match:
+            raise Unread(f"{sdc}: no value for {name}")
+        bounds.append(float(match.group(1)))
+    return tuple(bounds)
 
 
 def route_violations(log):
@@ -178,6 +208,10 @@ def main():
     parser.add_argument("--top", default="sco_top")
     parser.add_argument("--halo", default="2 2")
     parser.add_argument("--lef", action="append", default=[], type=pathlib.Path)
+    parser.add_argument("--constraints", required=True, type=pathlib.Path,
+                        help="SDC that sets register_earliest and register_latest")
+    parser.add_argument("--arrival", type=pathlib.Path,
+                        help="clock arrival report of a layout whose sign-off report has none")
     args = parser.parse_args()
 
     reports = args.flow / "reports" / args.design
@@ -189,7 +223,8 @@ def main():
         cells, registers, macros = cell_counts(args.stat)
         print(f"synthesis: {cells} cells, {registers} flip-flops, {macros} macros")
 
-        figures = signoff(reports / "6_signoff.rpt", corners)
+        figures = signoff(reports / "6_signoff.rpt", corners, args.arrival)
+        register_earliest, register_latest = register_range(args.constraints)
         for corner in corners:
             setup = figures[("setup_worst_slack", corner)]
             hold = figures[("hold_worst_slack", corner)]
@@ -200,6 +235,13 @@ def main():
                 failures.append(f"negative setup slack at {corner}")
             if hold < 0:
                 failures.append(f"negative hold slack at {corner}")
+            earliest = figures[("clock_arrival_earliest", corner)]
+            latest = figures[("clock_arrival_latest", corner)]
+            print(f"corner {corner}: clock arrival {earliest:.2f} to {latest:.2f} ps after clk_i, "
+                  f"ports timed for {register_earliest:g} to {register_latest:g} ps")
+            if earliest < register_earliest or latest > register_latest:
+                failures.append(f"clock arrival at {corner} ({earliest:.2f} to {latest:.2f} ps) "
+                                f"outside {register_earliest:g} to {register_latest:g} ps")
         for key in ("setup_violations", "hold_violations"):
             if figures[(key,)]:
                 failures.append(f"{int(figures[(key,)])} {key.replace('_', ' ')}")

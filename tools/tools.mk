@@ -19,7 +19,7 @@ SYNTH_LIBS = \
 SYNTH_TOP ?= sco_top
 SYNTH_DONT_USE = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 
-.PHONY: pnr-synth pnr-layout pnr-report pnr-equivalence pnr-units pnr-gates pnr-xstart
+.PHONY: pnr-synth pnr-layout pnr-arrival pnr-report pnr-equivalence pnr-units pnr-gates pnr-xstart
 
 synth: | build
 	mkdir -p build/synth
@@ -67,10 +67,25 @@ pnr-layout:
 	cp -p syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	$(PNR_FLOW_MAKE) > $(PNR_DIR)/flow.log 2>&1; status=$$?; tail -20 $(PNR_DIR)/flow.log; exit $$status
 
-# sign-off figures of the routed layout
+# clock arrival of a finished layout whose sign-off report predates it, measured by the router's
+# own timer through the flow's run target. PNR_ARRIVAL_RESULTS may name another tree's results.
+PNR_ARRIVAL_RESULTS ?= $(PNR_RESULTS)
+PNR_ARRIVAL_DIR ?= $(PNR_DIR)/arrival
+PNR_ARRIVAL = $(PNR_ARRIVAL_DIR)/6_clock_arrival.rpt
+
+pnr-arrival:
+	rm -rf $(PNR_ARRIVAL_DIR) && mkdir -p $(PNR_ARRIVAL_DIR)
+	$(PNR_FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr/final_arrival.tcl RESULTS_DIR=$(abspath $(PNR_ARRIVAL_RESULTS)) \
+	  REPORTS_DIR=$(abspath $(PNR_ARRIVAL_DIR)) LOG_DIR=$(abspath $(PNR_ARRIVAL_DIR)) \
+	  OBJECTS_DIR=$(abspath $(PNR_ARRIVAL_DIR))/objects > $(PNR_ARRIVAL_DIR)/run.log 2>&1; status=$$?; \
+	  cat $(PNR_ARRIVAL) || status=1; exit $$status
+
+# sign-off figures of the routed layout, with the clock arrival of pnr-arrival where the sign-off
+# report has none
 pnr-report:
 	python3 tools/pnr_report.py --flow $(PNR_FLOW) --design asap7/sco_top_$(PNR_TAG)/base \
 	  --stat $(PNR_DIR)/synth/cells.txt --corners "WC BC" --halo "$(PNR_HALO)" \
+	  --constraints syn/constraints.sdc $(if $(wildcard $(PNR_ARRIVAL)),--arrival $(PNR_ARRIVAL)) \
 	  --lef $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef \
 	  --lef $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef | tee $(PNR_DIR)/signoff.txt; \
 	  exit $${PIPESTATUS[0]}
