@@ -43,6 +43,11 @@ export PLACE_DENSITY     = 0.55
 # write data lost up to 30 ps of hold slack between the global and the detailed route.
 export HOLD_SLACK_MARGIN = 40
 
+# Hold repair keeps 60 ps of estimated setup slack. Inputs are held against the earliest arrival of
+# the register clock at both corners, so at the slow corner their hold buffers land on the APB paths
+# into the shadow bank, which lost up to 35 ps of setup between the estimate and the routed layout.
+export SETUP_SLACK_MARGIN = 60
+
 export NUM_CORES ?= 3
 
 # hooks

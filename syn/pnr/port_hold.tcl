@@ -6,7 +6,8 @@
 set_clock_uncertainty -hold -from [get_clocks clk] -to [get_clocks clk_reg] 200
 
 # The stock repair stops at its buffer budget on this build, so this one gets twice that budget.
-repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 40 -verbose
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -setup_margin $::env(SETUP_SLACK_MARGIN) \
+  -max_buffer_percent 40 -verbose
 unset_clock_uncertainty -hold -from [get_clocks clk] -to [get_clocks clk_reg]
 
 detailed_placement
