@@ -120,7 +120,7 @@ Every port but ``rst_ni`` is timed against the register clock, which is
 tree. The converter, the stream sink and the APB master must launch and
 capture on the register clock, which the integrator derives from the clock
 that drives ``clk_i``. The ports are timed with the register clock anywhere
-from 240 to 560 ps after ``clk_i`` at both corners, so an input may be
+from 200 to 580 ps after ``clk_i`` at both corners, so an input may be
 launched and an output captured at any point of that range. The block's
 clock tree must reach every register within that range at both corners.
 The clock uncertainty is 50 ps.

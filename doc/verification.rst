@@ -2200,11 +2200,14 @@ edge (``syn/pnr/pin_access.tcl``), so that each pin is left on M4 and its via
 lands outside the macro.
 
 The ports are timed against a virtual clock whose source latency spans the
-register clock's arrival at both corners, 259 ps early and 530 ps late. The
+register clock's arrival at both corners, 200 ps early and 580 ps late. The
 clock carries 437 ps as its ideal latency until the tree is built
 (:doc:`interface`, "Port timing"). Hold repair leaves a margin of 40 ps
 (``HOLD_SLACK_MARGIN``) for the change from estimated to extracted
-parasitics. After the clock tree is built, ``syn/pnr/port_hold.tcl`` repairs
+parasitics, and keeps 60 ps of estimated setup slack
+(``SETUP_SLACK_MARGIN``), because the inputs are held against the earliest
+arrival at both corners and their hold buffers at the slow corner sit on the
+long paths from the APB into the shadow bank. After the clock tree is built, ``syn/pnr/port_hold.tcl`` repairs
 hold again with twice the stock buffer budget, and with 150 ps more hold
 uncertainty from ``clk`` to the ports' clock, which it takes back before the
 constraints are written. The placement estimate puts the output paths 50 to

@@ -9,12 +9,11 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 
 # The converter, the stream sink and the APB master launch and capture on the clock as it reaches
 # the block's registers. Both corners share these constraints, so the ports' virtual clock carries
-# the arrival range of both corners at once, 240 to 560 ps after clk_i, as source latency. The
-# range holds the tree of the reduced layout at both corners with about 5 to 10 ps to spare, which
-# make pnr-report checks. Network latency would be dropped from a virtual clock once the tree is
-# built.
-set register_earliest 240
-set register_latest 560
+# the arrival range of both corners at once, 200 to 580 ps after clk_i, as source latency, and
+# make pnr-report checks that the layout's tree lies within it. Network latency would be dropped
+# from a virtual clock once the tree is built.
+set register_earliest 200
+set register_latest 580
 create_clock -name clk_reg -period $clock_period
 set_clock_latency -source -early $register_earliest [get_clocks clk_reg]
 set_clock_latency -source -late $register_latest [get_clocks clk_reg]
