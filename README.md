@@ -33,35 +33,42 @@ calibration core written through the APB, and again at the core's own ports.
 ## Release 1.0
 
 Release 1.0 is the block's first release, and this version builds on it.
-Every feature of the requirements is built and runs at `sco_top` (below). Targets 2, 3 and 4 are met on the
-RTL over their whole stated range, and target 1 on the RTL for −1 dBFS tones
-from 100 MHz to 1.8 GHz, at every k·fs/(2M) and k·fs/M with 1 MHz either
-side, under the fixed skew pattern and in the 8-way and 4-way builds
-(Measured results, each with its make target). Since release 1.0 the
-coefficient unit has gained the step schedule for broadband traffic
-(remainders carried between updates, one step limit per kind resetting to 7,
-10 and 10, re-acquisition, the repeated check of fine commits) and the
-degraded mode of the 4-way build (register map version 1.1), and the skew
-unit's fill sums were narrowed, which is proved to change no output. Some of the long target runs were repeated on the RTL of commit `9078278`,
-whose offsets' step limit still reset to 4 (this version's 7 acts the same
-for the first 31 commits), and the rest have not been repeated (Long runs).
-The short target tests of `make test` pass on this RTL, and so does the
-model's closed loop for targets 1 and 2 (`make model-targets`), which is bit
-exact with the RTL in every test of `make test`. On broadband traffic that
-never repeats, the model's closed loop holds every spur below −73 dBFS from
-window 2048 on at (16, 12) on the DOCSIS-like band; the flat band noise and
-the 8-way and 4-way builds were run only part of the way (Known issues).
-Coverage, the seven proofs and the 29 mutants run in CI (a thirtieth left the
-table with its line, see Known issues). Listed as misses, each with its best
-figure (Known issues): target 2 on broadband traffic; the equivalence of
-the reduced layout, where the routed `sco_core` is not equivalent (two
-period bits unconnected at the solver and statistics units) and `sco_solver`,
-`sco_stats` and `sco_skew` have no answer; and the CI time on two cores (stopped unfinished at 95 minutes, against 90). The reduced layout of
-this RTL meets timing at both corners, and its gate-level test and reset
-check pass. No known issue loses,
-duplicates or misplaces a sample or frame, and none hangs the block. The
-calibration's stated limits under particular traffic are listed with the spur
-levels they leave.
+Every feature of the requirements is built and runs at `sco_top` (below).
+Targets 2, 3 and 4 are met on the RTL over their whole stated range, and
+target 1 on the RTL for −1 dBFS tones from 100 MHz to 1.8 GHz, at every
+k·fs/(2M) and k·fs/M with 1 MHz either side, under the fixed skew pattern and
+in the 8-way and 4-way builds (Measured results, each with its make target).
+Since release 1.0 the coefficient unit has gained the step schedule for
+broadband traffic (remainders carried between updates, one step limit per
+kind resetting to 7, 10 and 10, re-acquisition, the repeated check of fine
+commits) and the degraded mode of the 4-way build (register map version 1.1),
+the skew unit's fill sums were narrowed, which is proved to change no output,
+and the second skew pass now subtracts the square term of each sample's own
+skew. With it, target 1 holds at the corners of the skew range: on the RTL
+for skews of ±4 ps on half the channels and for +4, 0, −4, 0 ps at W = 12
+and W = 16, and on the model's closed loop for every corner pattern tried in
+the 16-way, 8-way and 4-way builds. The long target runs were measured on
+the skew unit without the square term, some of them at commit `9078278`,
+and have not been repeated on this RTL (Long runs). The short target tests
+of `make test` pass on this RTL, and so does the model's closed loop for
+targets 1 and 2 (`make model-targets`), which is bit exact with the RTL in
+every test of `make test`. On broadband traffic that never repeats, the
+model's closed loop holds every spur below −73 dBFS from window 2048 on at
+(16, 12) on the DOCSIS-like band, measured without the square term; the flat
+band noise and the 8-way and 4-way builds were run only part of the way
+(Known issues). Coverage, the seven proofs and the 29 mutants run in CI (a
+thirtieth left the table with its line, see Known issues).
+
+The reduced layout of this RTL meets setup and hold at both corners with
+every port timed against the register clock, and its gate-level test and
+reset check pass. Listed as misses, each with its best figure (Known
+issues): target 2 on broadband traffic; the layout's clock tree, which
+reaches its earliest clock pin at the fast corner 13.1 ps before the range
+that the ports are timed for; the equivalence of the routed `sco_skew`, which has
+no answer; and the CI time on two cores. No known
+issue loses, duplicates or misplaces a sample or frame, and none hangs the
+block. The calibration's stated limits under particular traffic are listed
+with the spur levels they leave.
 
 ## Features
 
@@ -217,7 +224,7 @@ tools listed in `tools/README.rst`.
 | `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 and the unit runs on every build (several processor-hours and up to 8 GB a job, outside CI) |
 | `make model-targets` | the model's closed loop for targets 1 and 2 at W = 16, three plant seeds at (16, 12) and one at (8, 12) and (4, 12) (outside CI) |
 | `make synth` | synthesis of `sco_top`, or of `SYNTH_TOP`, at the slow corner, with the netlist's timing before buffering, its endpoints below zero and its worst paths in `build/synth/` (outside CI) |
-| `make pnr` | synthesis and layout of the 8-lane, 4-channel, 10-bit build of `sco_top` from `syn/pnr/config.mk` and `syn/constraints.sdc` at the slow and fast corners, with every unit kept as a module, the report check, the equivalence check of the routed netlist unit by unit and level by level, a gate-level test against the model's vectors and the reset check from an unknown state (outside CI; see Known issues). `make pnr-units` runs the same equivalence checks on the synthesized netlist |
+| `make pnr` | synthesis and layout of the 8-lane, 4-channel, 10-bit build of `sco_top` from `syn/pnr/config.mk` and `syn/constraints.sdc` at the slow and fast corners, with every unit kept as a module, the report check (timing, routing, port delays, macros and the clock tree's arrival against the ports' range), the equivalence check of the routed netlist unit by unit and level by level, a gate-level test against the model's vectors and the reset check from an unknown state (outside CI; see Known issues). `make pnr-units` runs the same equivalence checks on the synthesized netlist |
 
 ## Measured results
 
@@ -275,10 +282,10 @@ runs).
 | ownership of the shadow bank, spare set and histogram RAMs while adaptation runs, each software request cleared exactly once, every APB access within its wait states | proved, k-induction depth 8, base case 8 cycles, `sco_regs` at L = 8, M = 4, N = 4 with every input free; every proved property also runs as a concurrent assertion in the testbenches | `make formal` |
 | synthesis of `sco_top`, (16, 12) | worst slack +2 ps on the estimate (met), 867,893 cells, 166,279 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 264,225 µm², 356 processor-seconds and 3.1 GB on 3 threads. Before buffering, 1832 endpoints below zero, worst −430.4 ps (total −183,297 ps), with the ports timed against the clocks of `doc/interface.rst` ("Port timing") | `make synth` |
 | synthesis of units alone | `sco_coef` met with 6 ps to spare (60,463 cells, with the remainders of the limits), `sco_health` met with 49 ps to spare (19,969 cells), `sco_solver` with 46 ps (41,682 cells), `sco_lutpool` with 60 ps (27,397 cells), `sco_stats` with 2 ps (380,868 cells) | `make synth SYNTH_TOP=<unit>` |
-| layout of the 8-lane, 4-channel, 10-bit build, this RTL, third run of this version | 260,759 cells after synthesis with the units kept as modules, 51,595 flip-flops, 38 macros placed in columns with their halo; every net routed (443,437), 0 router DRC violations, every port with a minimum and a maximum delay. Setup +36.4 ps and hold +86.2 ps at the slow corner, setup +816.7 ps and hold +12.1 ps at the fast corner, met, with a hold repair margin of 40 ps; 60,392 hold buffers at clock tree synthesis (at the repair's buffer limit) and 64,998 after global routing. The steps took 1,169 s on 2 threads, peak 4.4 GB. With a margin of 20 ps the first run of this version missed hold at the fast corner by 7.8 ps (3 endpoints, the table macros' write data), and a second hold repair after the clock tree left 5.0 ps (1 endpoint) and two unconnected period bits in the routed `sco_core` (Known issues) | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`), from a fresh build folder |
-| equivalence of the routed netlist of that build, unit by unit | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (1 to 11 s each, at most 0.4 GB), and `sco_datapath` and `sco_top` with the modules below them as boxes (1 s each), 13 proofs. `sco_core` with its eight units as boxes is NOT EQUIVALENT: in the routed netlist bits 15 and 2 of `period_i` of `sco_solver` and `sco_stats` are left unconnected, where the synthesized netlist connects them to the period of `sco_period` (Known issues). `sco_solver` proved in 693 s (2.3 GB); `sco_stats` and `sco_skew` had no answer yet when this version was submitted (their budgets are 1,800 s each) | `make pnr` (`pnr-equivalence`) |
-| `sco_skew` of that build synthesized alone with its inner stages kept, as the flow of the second attempt did it | proved, 55,991 cells, 827 s and 1.7 GB on one thread with a budget of 2,400 s | the second attempt's `make pnr-units` (`PNR_UNITS=sco_skew PNR_THREADS=1 PNR_UNIT_BUDGET=2400`), run before the flow changed |
-| equivalence of the synthesized netlist of that build, unit by unit | proved on one thread: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (4 to 20 s each, at most 0.3 GB); no answer for `sco_solver` (900 s budget) or `sco_skew` (1,490 s, 5,204 points open); `sco_stats` and the levels were not run on it | `make pnr-units` (its proofs, `pnr-equivalence` with `PNR_EQ_NETLISTS=synthesized`, on the netlist of `make pnr`) |
+| layout of the 8-lane, 4-channel, 10-bit build, this RTL, with every port timed against the register clock from 200 to 580 ps after `clk_i` | 266,605 cells after synthesis with the units kept as modules, 52,933 flip-flops, 38 macros placed in columns with their halo; every net routed (463,493), 0 router DRC violations, every port with a minimum and a maximum delay. Setup +75.5 ps and hold +65.7 ps at the slow corner, setup +732.4 ps and hold +14.5 ps at the fast corner, met, with a hold repair margin of 40 ps, 60 ps of setup kept by every hold repair and about 137,000 hold buffers. The clock reaches the register clock pins 329.1 to 545.8 ps after `clk_i` at the slow corner and 186.9 to 308.5 ps at the fast corner, 13.1 ps before the ports' range (Known issues). The layout steps took 450 s on 6 threads, peak 5.0 GB; the run stopped at a full disk in its fill step and was resumed from the routed layout | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`), from a fresh build folder |
+| equivalence of the routed netlist of that build, unit by unit | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool`, `sco_coef` (1 to 10 s each, at most 0.4 GB) and `sco_stats` (1,476 s, 3.2 GB), and `sco_datapath`, `sco_core` and `sco_top` with the modules below them as boxes (1 s each). Before `sco_core` and `sco_top` are proved, 88 and 5 open box pins are connected as in the synthesized netlist, each shown unread by the routed modules that the net reaches. `sco_solver` proved in 731 s (2.4 GB), run beside the others. `sco_skew` had no answer at its budget of 1,800 s (1,789 s, 5,659 points open, 2.3 GB), so 16 of the 17 proofs pass | `make pnr` (`pnr-equivalence`) |
+| `sco_skew` of the reduced build before the square term, synthesized alone with its inner stages kept, as the flow of the second attempt did it | proved, 55,991 cells, 827 s and 1.7 GB on one thread with a budget of 2,400 s | the second attempt's `make pnr-units` (`PNR_UNITS=sco_skew PNR_THREADS=1 PNR_UNIT_BUDGET=2400`), run before the flow changed |
+| equivalence of the synthesized netlist of the reduced build before the square term, unit by unit | proved on one thread: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (4 to 20 s each, at most 0.3 GB); no answer for `sco_solver` (900 s budget) or `sco_skew` (1,490 s, 5,204 points open); `sco_stats` and the levels were not run on it | `make pnr-units` (its proofs, `pnr-equivalence` with `PNR_EQ_NETLISTS=synthesized`, on the netlist of `make pnr`) |
 | gate-level test: the synthesized netlist of that build from an unknown state, with the kit's cell models and the project's macro models, against the model's vectors of `top_identity` at 8 lanes | 1488 checks passed, 0 failed | `make pnr-gates` on the netlist of `make pnr` |
 | reset from an unknown state with no initial values: every control output of `sco_top` known after reset | passes on the RTL at (16, 12) and on the routed netlist of the reduced build | `make pnr-xstart` on the layout of `make pnr` |
 | solver table program, worst case from the microcode | 62,583 (N = 10), 249,975 (N = 12) and 999,543 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
@@ -296,7 +303,7 @@ with a result in the last column were repeated on the RTL of commit
 subtracts the square term of the skew, so its output differs from both, and the
 coefficient unit's vectors differ from the first commit with the remainders.
 
-The 64 tests marked long in `dv/tests/tests.toml` run in `make test-long`,
+The 68 tests marked long in `dv/tests/tests.toml` run in `make test-long`,
 and so do the 10 tests that `make test` runs at a shortened window, at their
 scenarios' own window under the suffix `_full`. The core-level target runs
 passed in a first round on that RTL, and their figures are
@@ -322,6 +329,8 @@ testbench. Spurs and DNL are measured on the core-level runs only.
 | `top_target_spur_alias` | (16, 12) | the scenario above at `sco_top` | passed, 13,380,305 checks | `make test-long` |
 | `target_spur_skew_pattern` | (16, 12) | target 1 at 1.8 GHz and 100 MHz with skews of +4, 0, −4 and 0 ps repeated | passed in the first round (Measured results) | `make test-long` | passed, 5,016,766 checks, worst interleaving spur −70.26 dBFS at 1.8 GHz and −73.47 dBFS at 100 MHz |
 | `top_target_spur_skew_pattern` | (16, 12) | the scenario above at `sco_top` | passed, 5,019,464 checks | `make test-long` |
+| `target_spur_skew_half_w16` | (16, 12) | target 1 at W = 16 after 16 windows of the multitone from reset, 26 tones through the committed coefficients, skews +4 and −4 ps on channels 0 to 7 and zero on 8 to 15 | new in this version, passed on this RTL under Verilator, worst interleaving spur −88.01 dBFS (1600 MHz); −68.1 dBFS on the model without the square term | `make test-long` | not run |
+| `target_spur_skew_cycle_w16` | (16, 12) | the same with skews of +4, 0, −4 and 0 ps repeated | new in this version, passed on this RTL under Verilator, worst interleaving spur −89.42 dBFS; −70.28 dBFS on the model without the square term | `make test-long` | not run |
 | `target_spur_8way` | (8, 12) | target 1 at 100, 950 and 1800 MHz in the 8-way build | passed in the first round (Measured results), not repeated | `make test-long` |
 | `top_target_spur_8way` | (8, 12) | the scenario above at `sco_top` | passed, 5,854,424 checks | `make test-long` |
 | `target_spur_4way` | (4, 12) | target 1 at 100, 950 and 1800 MHz in the 4-way build | passed in the first round (Measured results), not repeated | `make test-long` |
@@ -441,48 +450,42 @@ Misses, each listed with its best figure:
   can tell from a mismatch (`doc/estimators.rst`, "Broadband and repeating
   traffic"). They stay long tests listed as known issues, and
   `case4_gaussian_spurs` was not run again with the new schedule.
-- Routed `sco_core` not equivalent. On the layout of this RTL the proof of
-  `sco_core` with its units as boxes fails: bits 15 and 2 of the window
-  period, which `sco_period` drives and `sco_core` also brings out on
-  `status_o`, reach `sco_regs` but not `period_i` of `sco_solver` and
-  `sco_stats`, whose pins are unconnected in the routed netlist. The
-  synthesized netlist connects them. Both layouts of this RTL that reached
-  the check show it, with and without the second hold repair, so the layout
-  of this version is not signed off on equivalence. The RTL, the synthesized
-  netlist's gate-level test and the reset check are not affected. Whether the
-  layout's own connectivity or only its hierarchical netlist lost the two
-  pins was not found.
-- Equivalence in `make pnr`, third attempt. The routed netlist is now
-  proved unit by unit: synthesis and layout keep every unit and the levels
+- Equivalence of the routed `sco_skew`. The routed netlist
+  is proved unit by unit: synthesis and layout keep every unit and the levels
   `sco_datapath` and `sco_core` as modules with the ports of their RTL, each
   unit is proved against its RTL, and each level with the modules below it
-  as black boxes (`doc/verification.rst`, "Layout and equivalence"). The
-  reset synchronizer is a unit of its own, and in its proof both flip-flops,
-  `sync_q[1]` included, have their partners. On the layout of this RTL 13 of the 17 proofs pass (eleven units, `sco_datapath` and `sco_top`), `sco_core` fails (below), and `sco_solver` is now proved (693 s); `sco_stats` and `sco_skew` had no answer yet when this version was submitted. On the layout of the version before, `sco_solver` and `sco_stats` ended without an answer (1,788 s with 198 points open, and 1,202 s); on the synthesized netlist of the whole design it had no answer after 1,490 s on one thread (5,204 points open), where synthesized alone with its inner stages kept, as the second attempt's flow did, it was proved in 827 s. Its fill sums are proved to give the same outputs as sums two bits wider at (16, 12) (`make skew-equivalence`). In the proof of `sco_core` the output `status_o[3]` has no driver in the routed netlist, because its only reader, `sco_regs`, does not read it; the proof connects it as the synthesized netlist does, and that the reader ignores it was checked by hand, not by the flow. The synthesis stages
-  do not serve as hints for one unit (the checker leaves out the ladder of
-  the whole design as too large), and the earlier proofs of `sco_solver` and
-  `sco_skew` had the stages of the unit synthesized alone; giving each large
-  unit such stages was not tried. The second attempt's whole-netlist proof
-  ended without an answer (exit 2 after 1,786 s, 8.9 GB) and is no longer run.
+  as black boxes (`doc/verification.rst`, "Layout and equivalence"). On the
+  layout of this RTL 16 of the 17 proofs pass, `sco_core` and `sco_solver`
+  among them, and `sco_skew` had no answer at its budget of 1,800 s (5,659
+  points open). The layout drops a module pin that nothing inside the
+  module reads once a buffer is put on its net (two bits of the window index
+  into four units that never read it were the first seen), so before a
+  level is proved each such pin is connected as in the synthesized netlist,
+  and the proof fails unless every reader of the net is a module input with
+  no load in the routed module. Giving `sco_skew` the synthesis stages of
+  the unit synthesized alone, with which it was once proved in 827 s, was
+  not tried on this RTL. On the layout of the version before, `sco_solver`
+  and `sco_skew` had no answer either.
 - Mutant table. Row M24, in the limiter's rounding, left the table when the
   limits were rewritten for the remainders, because its line is gone, so 29
   rows run. The draw script draws a unit only once; the new lines of the
   coefficient unit (remainders, detectors, repeated check, degraded hold)
   have no mutant rows yet.
-- Hold margin of the reduced layout. The layout of this RTL meets both
-  corners with 12.1 ps of hold at the fast corner, after three runs. The
-  first, with the hold repair margin of 20 ps of the version before, missed
-  by 7.8 ps at three write data pins of the table macros, which lost about
-  30 ps of hold slack between the global and the detailed route. A second
-  hold repair after the clock tree, with a larger buffer budget, left
-  5.0 ps at one endpoint, and in its routed netlist the proof of `sco_core`
-  failed: two bits of the window period (the `status_o` net that feeds the
-  solver's and the statistics unit's `period_i`) were not connected to those
-  units. That repair was taken out, the cause inside it was not found, and
-  the passing run has a margin of 40 ps and no second repair. Hold repair
-  at clock tree synthesis still stops at its buffer limit (60,392 buffers
-  for 43,243 endpoints), largely because the 50 ps clock uncertainty also
-  applies to hold, and global routing's repair adds 64,998 more.
+- Clock tree against the ports' range. The ports are timed against the
+  register clock from 200 to 580 ps after `clk_i` at both corners, because
+  one set of constraints serves both corners (`doc/interface.rst`, "Port
+  timing"), and `make pnr-report` checks that the layout's tree lies within
+  that range. The layout of this RTL meets setup and hold at both corners,
+  but its tree reaches the earliest clock pin at the fast corner 186.9 ps
+  after `clk_i`, 13.1 ps before the range, so the report fails that check.
+  The tree builder sets its own insertion delay, which moved from run to run:
+  the four layouts of this RTL, at ranges of 259 to 530, 240 to 560 (twice)
+  and 200 to 580 ps, had earliest fast-corner arrivals of 214.2, 212.0, 222.7
+  and 186.9 ps. With the range at 259 to 530 and 240 to 560 ps two of them
+  missed setup at the slow corner by 16.3 and 34.9 ps, on paths from the APB
+  into the shadow bank that carried hold buffers for the earliest arrival;
+  hold repair now keeps 60 ps of setup slack. Timing the ports per corner, or
+  bounding the tree's insertion delay, was not tried.
 - CI time on two cores. CI must finish within 90 minutes on a machine
   pinned to two cores, and it does not. A clean clone of the version
   before, with every process of `.ci/run` held on two processors by
@@ -609,28 +612,15 @@ Verification and implementation notes:
 - The spare port takes a write in the cycle of a spare set change no longer
   into the macros. The lock protocol makes that cycle unreachable, an
   assertion covers it, and `doc/datapath.rst` says so.
-- A repeat of the second attempt's 20 ps run on the old constraints gave
-  the same figures. Timed against the ideal `clk_i`, every input met hold at
-  the fast corner only through hold buffers: the worst setup path at the
-  slow corner (+23.6 ps, `paddr_i[4]` into `u_regs.u_ports.tbl_req_q[12]`)
-  carried about 1.2 ns of them, which is where a larger hold margin cost
-  setup. The four hold endpoints at the fast corner were the write data
-  pins of the table macros of `gen_table[9]`, `[8]` and `[5]`, fed by the
-  spare set's write data register (`u_spare.data_q[81]` and `[76]`) through
-  one inverter, −5.4 to −0.25 ps against the macro's hold time of 50 ps.
-  With the ports timed against the register clock these pins meet hold, but
-  they keep the least hold slack of the layout (+3.5 ps at the fast corner in the layout above, beside +0.6 ps at the histogram RAM's write data).
-- The ports are timed against two virtual clocks, 500 ps (inputs) and
-  150 ps (outputs) after `clk_i` (`doc/interface.rst`, "Port timing"). A
-  single virtual clock at 450 ps left 177 outputs short of hold at the fast
-  corner (worst −44.8 ps), where the tree reaches the output registers at
-  about 250 ps. The clock tree step lets the tree wait for the input clock,
-  so registers that the tree reaches after 500 ps at the slow corner carry a
-  few hold buffers on their input paths. Hold
-  repair still adds about 66,000 hold buffers, most of them on short paths
+- Hold repair adds about 137,000 hold buffers, most of them on short paths
   between registers, because the clock uncertainty of 50 ps counts at hold
-  as well; the repair stops at its buffer limit (a fifth of the cells) in
-  the clock tree step and finishes after global route.
+  as well, and on the input paths, which are held against an arrival of
+  200 ps at both corners. After the clock tree a second repair with twice the
+  stock buffer budget adds 150 ps of hold uncertainty on the outputs, because
+  the placement estimate put the output paths 50 to 160 ps later at the fast
+  corner than the extracted routing does. The least hold slack at the fast
+  corner is again at the table macros' write data, fed by the spare set's
+  write data register through one inverter.
 - The spur measurement's removal of the common offset assumes a plant
   without per-level reference errors and committed offsets of zero mean; no
   test that measures a tone near k·fs/M breaks either.
