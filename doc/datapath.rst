@@ -257,11 +257,11 @@ in this priority, ``VERIFY_PARITY`` when any entry has a parity error,
 ``delta[e] − delta[e−1] < −16`` for any entry *e* of copy 0, and
 ``VERIFY_PASS`` otherwise. A full pass ends exactly 2^(N−1) + 3 cycles after
 it starts, and ``tbl_ready_o`` is low in between. At its end
-``spare_status_o.done`` is high for one cycle with the result, and from the
-next cycle ``verified`` is set when the result is ``VERIFY_PASS`` and clear
-otherwise. Any accepted write, ``spare_clear_i`` or change of the spare set
-clears ``verified``. A clear, a change of the spare set or a second writer
-during a pass does not shorten it, and the pass then ends with
+``spare_status_o.done`` is high for one cycle with the result, and
+``verified`` is set in that same cycle when the result is ``VERIFY_PASS`` and
+cleared otherwise. Any accepted write, ``spare_clear_i`` or change of the
+spare set clears ``verified``. A clear, a change of the spare set or a second
+writer during a pass does not shorten it, and the pass then ends with
 ``VERIFY_WRITER``. After reset ``result`` reads ``VERIFY_PASS`` with
 ``verified`` and ``done`` low.
 

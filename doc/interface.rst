@@ -431,7 +431,7 @@ Access types:
 Reset values are given for the default build. Fields sized by the build are
 given with their general width. A register that a hardware event changes
 shows the change from the cycle after the event, with the event cycles of
-:doc:`core`.
+:doc:`core`, unless its own text says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1500,8 +1500,10 @@ solver, 2 for the APB and 3 for more than one writer (``WRITER_MIXED``).
 ``RESULT`` reads 0 for a pass (``VERIFY_PASS``), 1 for a spare with no single
 writer, 2 for a parity error, 3 for copies that differ and 4 for a transfer
 that is not monotone. ``RESULT`` keeps the result of the last pass, and
-``VERIFIED`` tells whether it still stands. A verify pass started from
-``SPARE_CMD`` never raises a fault.
+``VERIFIED`` tells whether it still stands. ``BUSY``, ``RESULT`` and
+``VERIFIED`` change in the cycle of the pass's done pulse, one cycle before
+``IRQ_RAW.VERIFY_DONE``. A verify pass started from ``SPARE_CMD`` never
+raises a fault.
 
 A verify pass checks the contents of the spare, not which pairs were written,
 so software must write every pair after the spare was last cleared or changed
