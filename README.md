@@ -64,8 +64,8 @@ every port timed against the register clock, and its gate-level test and
 reset check pass. Listed as misses, each with its best figure (Known
 issues): target 2 on broadband traffic; the layout's clock tree, which
 reaches its earliest clock pin at the fast corner 13.1 ps before the range
-that the ports are timed for; the equivalence of the routed `sco_skew`, which has
-no answer; and the CI time on two cores. No known
+that the ports are timed for; and the equivalence of the routed `sco_skew`,
+which has no answer. No known
 issue loses, duplicates or misplaces a sample or frame, and none hangs the
 block. The calibration's stated limits under particular traffic are listed
 with the spur levels they leave.
@@ -291,7 +291,8 @@ runs).
 | solver table program, worst case from the microcode | 62,583 (N = 10), 249,975 (N = 12) and 999,543 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
 | solver window program, worst case from the microcode | done by solve slot cycle 3376 (M = 16), 2105 (M = 8), 1477 (M = 4) against 3583, with 16·M port stalls assumed | `rtl/gen/sco_solver_ucode_gen.py`, checked by an assertion in every `make test` run |
 | interleaving spurs with exact coefficients and no loop, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −79.9 dBFS (M = 16), −80.3 dBFS (M = 8), −82.3 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
-| `.ci/run` on a clean clone | at commit `1242f50`, this version's code and tests, on eight cores shared with two layout runs: 42 min 22 s, 233 processor-minutes by `time`; lint 12 of 12, model tests 602 passed (4 skipped on purpose, 5 expected failures), 446 testbench runs passed and 0 failed, elab 6 of 6, formal 7 of 7, coverage 219 passed (lines 929 of 930, branches 1153 of 1162), mutants 29 of 29. Not run on two cores (Known issues) | `.ci/run` |
+| `.ci/run` on a clean clone, two cores | at commit `377df5e`, with every process held on two processors by `taskset` (`make` saw 2 processors), an empty `HOME` and no other job on the machine: 47 min 5 s, within the 90-minute limit; lint 12 of 12, model tests 602 passed (4 skipped on purpose, 5 expected failures), 446 testbench runs passed and 0 failed, elab 6 of 6, formal 7 of 7, coverage 219 passed (lines 929 of 930, branches 1153 of 1162), mutants 29 of 29 | `.ci/run` |
+| `.ci/run` on a clean clone, eight cores | at commit `1242f50`, this version's code and tests, on eight cores shared with two layout runs: 42 min 22 s, with the same counts | `.ci/run` |
 
 ### Long runs
 
@@ -486,16 +487,6 @@ Misses, each listed with its best figure:
   into the shadow bank that carried hold buffers for the earliest arrival;
   hold repair now keeps 60 ps of setup slack. Timing the ports per corner, or
   bounding the tree's insertion delay, was not tried.
-- CI time on two cores. CI must finish within 90 minutes on a machine
-  pinned to two cores, and it does not. A clean clone of the version
-  before, with every process of `.ci/run` held on two processors by
-  `taskset`, was stopped after 95 minutes with `make test` about two thirds
-  done. This version was not run on two cores. Its clean-clone run on eight
-  cores took 233 processor-minutes, so two cores need at least 117 minutes
-  (an estimate from processor time, not a run). The rest to cut is the
-  Verilator builds, the vector generation of the model, which runs for
-  every top-level scenario and build of a clean clone, and the scenarios
-  that run under both simulators.
 
 Calibration limits, each stated in the specification with a test that shows
 it:
