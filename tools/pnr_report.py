@@ -2,6 +2,7 @@
 """Reads the layout's reports and prints its sign-off figures; exits 1 on a failed or unread check."""
 import argparse
 import gzip
+import math
 import pathlib
 import re
 import sys
@@ -19,7 +20,7 @@ class Unread(Exception):
 
 def text(path):
     if not path.is_file():
-        raise Unread(f"missing report {path}")
+        raise Unread(f"missing file {path}")
     opener = gzip.open if path.suffix == ".gz" else open
     with opener(path, "rt", errors="replace") as handle:
         return handle.read()
@@ -38,7 +39,10 @@ def figure_lines(path, keys):
         if key not in keys or len(words) != 2 + keys[key] \
                 or not re.fullmatch(NUMBER, words[-1]):
             raise Unread(f"{path}:{number}: cannot parse '{line}'")
-        figures[tuple(words[:-1])] = float(words[-1])
+        name = tuple(words[:-1])
+        if name in figures:
+            raise Unread(f"{path}:{number}: second line for {' '.join(name)}")
+        figures[name] = float(words[-1])
     return figures
 
 
@@ -49,16 +53,24 @@ def require(figures, keys, corners, path):
                 raise Unread(f"{path}: no line for {' '.join(name)}")
 
 
-def signoff(path, corners, arrival):
-    """Sign-off figures, with the clock arrival from the arrival report where the sign-off report
-    has none."""
+def signoff(path, corners):
     figures = figure_lines(path, {**SIGNOFF_KEYS, **ARRIVAL_KEYS})
     require(figures, SIGNOFF_KEYS, corners, path)
-    if not any(name[0] in ARRIVAL_KEYS for name in figures) and arrival:
-        figures.update(figure_lines(arrival, ARRIVAL_KEYS))
-        path = arrival
-    require(figures, ARRIVAL_KEYS, corners, path)
     return figures
+
+
+def clock_arrival(figures, corners, path, arrival):
+    """Clock arrival lines of the sign-off report, or of the arrival report where the sign-off
+    report has none."""
+    if any(name[0] in ARRIVAL_KEYS for name in figures):
+        found = figures
+    elif arrival:
+        found = figure_lines(arrival, ARRIVAL_KEYS)
+        path = arrival
+    else:
+        raise Unread(f"{path}: no clock arrival lines, and no arrival report")
+    require(found, ARRIVAL_KEYS, corners, path)
+    return found
 
 
 def register_range(sdc):
@@ -80,26 +92,44 @@ def route_violations(log):
     return int(counts[-1])
 
 
-STEPS = ("2_1_floorplan", "2_2_floorplan_macro", "3_3_place_gp", "3_4_place_resized", "4_1_cts",
-         "5_1_grt", "5_2_route", "6_report")
+STEPS = ("1_synth", "2_1_floorplan", "2_2_floorplan_macro", "2_3_floorplan_tapcell",
+         "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop", "3_3_place_gp",
+         "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route", "5_3_fillcell",
+         "6_1_fill", "6_report", "6_1_merge")
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
+                     r"Peak memory: (\d+)KB\.\s*$", re.M)
+
+
+def elapsed(log):
+    match = ELAPSED.search(text(log))
+    if not match:
+        return None
+    hours, minutes, seconds, peak = match.groups()
+    return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), int(peak) / 1024
 
 
 def step_resources(logs):
-    """Wall time in seconds and peak memory in MB of every step of the flow, from its log."""
+    """Wall time in seconds and peak memory in MB of every step of the flow, from its log. A log
+    of no step (another run's output in the same folder) is listed and skipped."""
     steps = {}
-    for log in sorted(logs.glob("*.log")):
-        if log.name.endswith(".tmp.log"):
-            continue
-        match = re.search(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
-                          r"Peak memory: (\d+)KB\.\s*$", text(log), re.M)
-        if not match:
-            raise Unread(f"{log}: no elapsed time and peak memory")
-        hours, minutes, seconds, peak = match.groups()
-        steps[log.stem] = (int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), int(peak) / 1024)
+    others = []
+    unread = []
     for step in STEPS:
-        if step not in steps:
-            raise Unread(f"{logs}: no log of the step {step}")
-    return steps
+        log = logs / f"{step}.log"
+        figures = elapsed(log) if log.is_file() else None
+        if figures is None:
+            unread.append(step)
+        else:
+            steps[step] = figures
+    for log in sorted(logs.glob("*.log")):
+        if log.stem in STEPS or log.name.endswith(".tmp.log"):
+            continue
+        figures = elapsed(log)
+        if figures is None:
+            others.append(log.name)
+        else:
+            steps[log.stem] = figures
+    return steps, others, unread
 
 
 def netlist_ports(netlist, top):
@@ -198,6 +228,99 @@ def cell_counts(stat):
     return int(total.group(1)), registers, macros
 
 
+def synthesis(stat):
+    cells, registers, macros = cell_counts(stat)
+    print(f"synthesis: {cells} cells, {registers} flip-flops, {macros} macros")
+    return macros
+
+
+def timing(figures, corners):
+    failures = []
+    for corner in corners:
+        setup = figures[("setup_worst_slack", corner)]
+        hold = figures[("hold_worst_slack", corner)]
+        print(f"corner {corner}: setup worst slack {setup:.1f} ps (TNS "
+              f"{figures[('setup_tns', corner)]:.1f}), hold worst slack {hold:.1f} ps "
+              f"(TNS {figures[('hold_tns', corner)]:.1f})")
+        for kind, slack in (("setup", setup), ("hold", hold)):
+            if not math.isfinite(slack):
+                failures.append(f"no {kind} path timed at {corner}")
+            elif slack < 0:
+                failures.append(f"negative {kind} slack at {corner}")
+    for key in ("setup_violations", "hold_violations"):
+        if figures[(key,)]:
+            failures.append(f"{int(figures[(key,)])} {key.replace('_', ' ')}")
+    return failures
+
+
+def arrival_range(arrival, corners, constraints):
+    failures = []
+    register_earliest, register_latest = register_range(constraints)
+    for corner in corners:
+        earliest = arrival[("clock_arrival_earliest", corner)]
+        latest = arrival[("clock_arrival_latest", corner)]
+        print(f"corner {corner}: clock arrival {earliest:.2f} to {latest:.2f} ps after clk_i, "
+              f"ports timed for {register_earliest:g} to {register_latest:g} ps")
+        if earliest < register_earliest or latest > register_latest:
+            failures.append(f"clock arrival at {corner} ({earliest:.2f} to {latest:.2f} ps) "
+                            f"outside {register_earliest:g} to {register_latest:g} ps")
+    return failures
+
+
+def routing(figures):
+    failures = []
+    print(f"routing: {int(figures[('signal_nets',)])} signal nets, "
+          f"{int(figures[('unrouted_nets',)])} unrouted")
+    if figures[("unrouted_nets",)]:
+        failures.append("unrouted nets")
+    return failures
+
+
+def router(route_log):
+    violations = route_violations(route_log)
+    print(f"router DRC violations: {violations}")
+    return [f"{violations} router DRC violations"] if violations else []
+
+
+def resources(logs):
+    steps, others, unread = step_resources(logs)
+    for step, (wall, peak) in steps.items():
+        print(f"step {step}: {wall:.0f} s, peak {peak:.0f} MB")
+    if steps:
+        print(f"steps: {sum(wall for wall, _ in steps.values()):.0f} s in all, peak "
+              f"{max(peak for _, peak in steps.values()):.0f} MB")
+    if others:
+        print(f"logs of no step, not read: {' '.join(others)}")
+    if unread:
+        return [f"{logs}: no log with elapsed time and peak memory of the steps {' '.join(unread)}"]
+    return []
+
+
+def port_timing(results, top, clocks):
+    ports = netlist_ports(results / "6_final.v", top)
+    missing = port_delays(results / "6_final.sdc", ports, clocks)
+    print(f"ports: {len(ports)} bits, {len(missing)} without a minimum and a maximum delay")
+    return ["port delays missing: " + ", ".join(missing[:8])] if missing else []
+
+
+def macro_placement(results, lefs, halo, macros):
+    failures = []
+    values = halo.split()
+    try:
+        halo = tuple(float(value) for value in values)
+    except ValueError:
+        halo = ()
+    if len(halo) != 2:
+        raise Unread(f"halo '{' '.join(values)}' is not two numbers")
+    placed, too_close = macro_gaps(results / "6_final.def", lef_sizes(lefs), halo)
+    print(f"macros: {placed} placed, {len(too_close)} pairs closer than the halo")
+    if macros is not None and placed != macros:
+        failures.append(f"{placed} macros in the layout, {macros} in the netlist")
+    if too_close:
+        failures.append("macros inside a halo: " + ", ".join(too_close[:4]))
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--flow", required=True, type=pathlib.Path, help="the flow's WORK_HOME")
@@ -219,64 +342,27 @@ def main():
     results = args.flow / "results" / args.design
     corners = args.corners.split()
     failures = []
-    try:
-        cells, registers, macros = cell_counts(args.stat)
-        print(f"synthesis: {cells} cells, {registers} flip-flops, {macros} macros")
 
-        figures = signoff(reports / "6_signoff.rpt", corners, args.arrival)
-        register_earliest, register_latest = register_range(args.constraints)
-        for corner in corners:
-            setup = figures[("setup_worst_slack", corner)]
-            hold = figures[("hold_worst_slack", corner)]
-            print(f"corner {corner}: setup worst slack {setup:.1f} ps (TNS "
-                  f"{figures[('setup_tns', corner)]:.1f}), hold worst slack {hold:.1f} ps "
-                  f"(TNS {figures[('hold_tns', corner)]:.1f})")
-            if setup < 0:
-                failures.append(f"negative setup slack at {corner}")
-            if hold < 0:
-                failures.append(f"negative hold slack at {corner}")
-            earliest = figures[("clock_arrival_earliest", corner)]
-            latest = figures[("clock_arrival_latest", corner)]
-            print(f"corner {corner}: clock arrival {earliest:.2f} to {latest:.2f} ps after clk_i, "
-                  f"ports timed for {register_earliest:g} to {register_latest:g} ps")
-            if earliest < register_earliest or latest > register_latest:
-                failures.append(f"clock arrival at {corner} ({earliest:.2f} to {latest:.2f} ps) "
-                                f"outside {register_earliest:g} to {register_latest:g} ps")
-        for key in ("setup_violations", "hold_violations"):
-            if figures[(key,)]:
-                failures.append(f"{int(figures[(key,)])} {key.replace('_', ' ')}")
-        print(f"routing: {int(figures[('signal_nets',)])} signal nets, "
-              f"{int(figures[('unrouted_nets',)])} unrouted")
-        if figures[("unrouted_nets",)]:
-            failures.append("unrouted nets")
+    # every section runs after an unread one, and each unread input is a failure of its own
+    def read(section, *values):
+        try:
+            return section(*values)
+        except Unread as error:
+            failures.append(str(error))
+            return None
 
-        steps = step_resources(logs)
-        for step, (wall, peak) in steps.items():
-            print(f"step {step}: {wall:.0f} s, peak {peak:.0f} MB")
-        print(f"steps: {sum(wall for wall, _ in steps.values()):.0f} s in all, peak "
-              f"{max(peak for _, peak in steps.values()):.0f} MB")
-
-        violations = route_violations(logs / "5_2_route.log")
-        print(f"router DRC violations: {violations}")
-        if violations:
-            failures.append(f"{violations} router DRC violations")
-
-        ports = netlist_ports(results / "6_final.v", args.top)
-        missing = port_delays(results / "6_final.sdc", ports, set(args.clock_ports.split()))
-        print(f"ports: {len(ports)} bits, {len(missing)} without a minimum and a maximum delay")
-        if missing:
-            failures.append("port delays missing: " + ", ".join(missing[:8]))
-
-        halo = tuple(float(value) for value in args.halo.split())
-        placed, too_close = macro_gaps(results / "6_final.def", lef_sizes(args.lef), halo)
-        print(f"macros: {placed} placed, {len(too_close)} pairs closer than the halo")
-        if placed != macros:
-            failures.append(f"{placed} macros in the layout, {macros} in the netlist")
-        if too_close:
-            failures.append("macros inside a halo: " + ", ".join(too_close[:4]))
-    except Unread as error:
-        print(f"FAIL {error}")
-        return 1
+    macros = read(synthesis, args.stat)
+    figures = read(signoff, reports / "6_signoff.rpt", corners)
+    if figures is not None:
+        failures.extend(read(timing, figures, corners) or [])
+        arrival = read(clock_arrival, figures, corners, reports / "6_signoff.rpt", args.arrival)
+        if arrival is not None:
+            failures.extend(read(arrival_range, arrival, corners, args.constraints) or [])
+        failures.extend(read(routing, figures) or [])
+    failures.extend(read(resources, logs) or [])
+    failures.extend(read(router, logs / "5_2_route.log") or [])
+    failures.extend(read(port_timing, results, args.top, set(args.clock_ports.split())) or [])
+    failures.extend(read(macro_placement, results, args.lef, args.halo, macros) or [])
 
     for failure in failures:
         print(f"FAIL {failure}")
