@@ -2,6 +2,7 @@
 """Reads the layout's reports and prints its sign-off figures; exits 1 on a failed or unread check."""
 import argparse
 import gzip
+import hashlib
 import math
 import pathlib
 import re
@@ -59,12 +60,43 @@ def signoff(path, corners):
     return figures
 
 
-def clock_arrival(figures, corners, path, arrival):
+MEASURED = ("6_final.odb", "6_final.sdc", "6_final.spef")
+
+
+def digest(path):
+    if not path.is_file():
+        raise Unread(f"missing file {path}")
+    sha = hashlib.sha256()
+    with open(path, "rb") as handle:
+        for block in iter(lambda: handle.read(1 << 20), b""):
+            sha.update(block)
+    return sha.hexdigest()
+
+
+def same_layout(arrival, results):
+    """An arrival report counts only for the layout that it was measured on, whose files the
+    measurement lists with their digests beside it."""
+    listing = arrival.with_suffix(".sha256")
+    digests = {}
+    for line in text(listing).splitlines():
+        words = line.split()
+        if len(words) != 2:
+            raise Unread(f"{listing}: cannot parse '{line}'")
+        digests[pathlib.Path(words[1]).name] = words[0]
+    for name in MEASURED:
+        if name not in digests:
+            raise Unread(f"{listing}: no digest of {name}")
+        if digests[name] != digest(results / name):
+            raise Unread(f"{arrival} was measured on another layout, its {name} differs")
+
+
+def clock_arrival(figures, corners, path, arrival, results):
     """Clock arrival lines of the sign-off report, or of the arrival report where the sign-off
     report has none."""
     if any(name[0] in ARRIVAL_KEYS for name in figures):
         found = figures
     elif arrival:
+        same_layout(arrival, results)
         found = figure_lines(arrival, ARRIVAL_KEYS)
         path = arrival
     else:
@@ -355,7 +387,8 @@ def main():
     figures = read(signoff, reports / "6_signoff.rpt", corners)
     if figures is not None:
         failures.extend(read(timing, figures, corners) or [])
-        arrival = read(clock_arrival, figures, corners, reports / "6_signoff.rpt", args.arrival)
+        arrival = read(clock_arrival, figures, corners, reports / "6_signoff.rpt", args.arrival,
+                       results)
         if arrival is not None:
             failures.extend(read(arrival_range, arrival, corners, args.constraints) or [])
         failures.extend(read(routing, figures) or [])

@@ -68,13 +68,16 @@ pnr-layout:
 	$(PNR_FLOW_MAKE) > $(PNR_DIR)/flow.log 2>&1; status=$$?; tail -20 $(PNR_DIR)/flow.log; exit $$status
 
 # clock arrival of a finished layout whose sign-off report predates it, measured by the router's
-# own timer through the flow's run target. PNR_ARRIVAL_RESULTS may name another tree's results.
+# own timer through the flow's run target. PNR_ARRIVAL_RESULTS may name another tree's results, and
+# the digests of the files measured keep pnr-report from taking the figures for another layout.
 PNR_ARRIVAL_RESULTS ?= $(PNR_RESULTS)
 PNR_ARRIVAL_DIR ?= $(PNR_DIR)/arrival
 PNR_ARRIVAL = $(PNR_ARRIVAL_DIR)/6_clock_arrival.rpt
 
 pnr-arrival:
 	rm -rf $(PNR_ARRIVAL_DIR) && mkdir -p $(PNR_ARRIVAL_DIR)
+	cd $(PNR_ARRIVAL_RESULTS) && sha256sum 6_final.odb 6_final.sdc 6_final.spef \
+	  > $(abspath $(PNR_ARRIVAL_DIR))/6_clock_arrival.sha256
 	$(PNR_FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr/final_arrival.tcl RESULTS_DIR=$(abspath $(PNR_ARRIVAL_RESULTS)) \
 	  REPORTS_DIR=$(abspath $(PNR_ARRIVAL_DIR)) LOG_DIR=$(abspath $(PNR_ARRIVAL_DIR)) \
 	  OBJECTS_DIR=$(abspath $(PNR_ARRIVAL_DIR))/objects > $(PNR_ARRIVAL_DIR)/run.log 2>&1; status=$$?; \
