@@ -105,16 +105,31 @@ def clock_arrival(figures, corners, path, arrival, results):
     return found
 
 
-def register_range(sdc):
-    """Arrival range of the register clock that the ports are timed against."""
+def sdc_values(sdc, names):
     body = text(sdc)
-    bounds = []
-    for name in ("register_earliest", "register_latest"):
+    values = []
+    for name in names:
         match = re.search(rf"^set\s+{name}\s+({NUMBER})\s*$", body, re.M)
         if not match:
             raise Unread(f"{sdc}: no value for {name}")
-        bounds.append(float(match.group(1)))
-    return tuple(bounds)
+        values.append(float(match.group(1)))
+    return values
+
+
+def register_range(sdc):
+    """Arrival range of the register clock that the ports are timed against."""
+    return tuple(sdc_values(sdc, ("register_earliest", "register_latest")))
+
+
+def port_limits(sdc):
+    """Port delays of the constraints, and the one clock that they are given on."""
+    names = ("input_max", "input_min", "output_max", "output_min")
+    limits = {(name.split("_")[0], "-" + name.split("_")[1]): value
+              for name, value in zip(names, sdc_values(sdc, names))}
+    clocks = set(re.findall(r"^set_(?:input|output)_delay\s.*-clock\s+(\S+)", text(sdc), re.M))
+    if len(clocks) != 1:
+        raise Unread(f"{sdc}: the port delays name {len(clocks)} clocks, not one")
+    return limits, clocks.pop()
 
 
 def route_violations(log):
@@ -188,28 +203,40 @@ def netlist_ports(netlist, top):
     return ports
 
 
-def port_delays(sdc, ports, clocks):
+def port_delays(sdc, ports, clocks, limits, port_clock):
+    """Port bits without a minimum or a maximum delay for both edges on the rising edge of the
+    ports' clock, and delays on that clock looser than the constraints give."""
     seen = {}
+    loose = []
     for number, line in enumerate(text(sdc).splitlines(), 1):
-        match = re.match(r"^set_(input|output)_delay\s", line)
-        if not match:
+        if not re.match(r"^set_(input|output)_delay\s", line):
             continue
-        sides = [side for side in ("-min", "-max") if f" {side}" in line] or ["-min", "-max"]
+        match = re.match(rf"^set_(input|output)_delay\s+({NUMBER})\s", line)
         targets = re.search(r"\[get_ports \{([^}]*)\}\]\s*$", line)
-        if not targets:
+        if not match or not targets:
             raise Unread(f"{sdc}:{number}: cannot parse '{line.strip()}'")
+        clock = re.search(r"\s-clock\s+(?:\[get_clocks \{([^}]*)\}\]|(\S+))", line)
+        if not clock or (clock.group(1) or clock.group(2)) != port_clock or " -clock_fall" in line:
+            continue
+        direction, value = match.group(1), float(match.group(2))
+        sides = [side for side in ("-min", "-max") if f" {side}" in line] or ["-min", "-max"]
+        edges = [edge for edge in ("-rise", "-fall") if f" {edge}" in line] or ["-rise", "-fall"]
         for name in targets.group(1).split():
             name = name.replace("\\", "")
             for side in sides:
-                seen.setdefault(name, set()).add((match.group(1), side))
+                limit = limits[(direction, side)]
+                if value < limit if side == "-max" else value > limit:
+                    loose.append(f"{name} {direction} {side} {value:g}")
+                for edge in edges:
+                    seen.setdefault(name, set()).add((direction, side, edge))
     missing = []
     for name, direction in sorted(ports.items()):
         if name in clocks:
             continue
         for side in ("-min", "-max"):
-            if (direction, side) not in seen.get(name, set()):
+            if any((direction, side, edge) not in seen.get(name, set()) for edge in ("-rise", "-fall")):
                 missing.append(f"{name} {direction} {side}")
-    return missing
+    return missing, loose
 
 
 def lef_sizes(lefs):
@@ -328,11 +355,18 @@ def resources(logs):
     return []
 
 
-def port_timing(results, top, clocks):
+def port_timing(results, top, clocks, constraints):
+    failures = []
     ports = netlist_ports(results / "6_final.v", top)
-    missing = port_delays(results / "6_final.sdc", ports, clocks)
-    print(f"ports: {len(ports)} bits, {len(missing)} without a minimum and a maximum delay")
-    return ["port delays missing: " + ", ".join(missing[:8])] if missing else []
+    limits, port_clock = port_limits(constraints)
+    missing, loose = port_delays(results / "6_final.sdc", ports, clocks, limits, port_clock)
+    print(f"ports: {len(ports)} bits, {len(missing)} without a minimum and a maximum delay on "
+          f"{port_clock}, {len(loose)} delays looser than the constraints")
+    if missing:
+        failures.append("port delays missing: " + ", ".join(missing[:8]))
+    if loose:
+        failures.append("port delays looser than the constraints: " + ", ".join(loose[:8]))
+    return failures
 
 
 def macro_placement(results, lefs, halo, macros):
@@ -364,7 +398,7 @@ def main():
     parser.add_argument("--halo", default="2 2")
     parser.add_argument("--lef", action="append", default=[], type=pathlib.Path)
     parser.add_argument("--constraints", required=True, type=pathlib.Path,
-                        help="SDC that sets register_earliest and register_latest")
+                        help="SDC that sets register_earliest, register_latest and the port delays")
     parser.add_argument("--arrival", type=pathlib.Path,
                         help="clock arrival report of a layout whose sign-off report has none")
     args = parser.parse_args()
@@ -394,7 +428,8 @@ def main():
         failures.extend(read(routing, figures) or [])
     failures.extend(read(resources, logs) or [])
     failures.extend(read(router, logs / "5_2_route.log") or [])
-    failures.extend(read(port_timing, results, args.top, set(args.clock_ports.split())) or [])
+    failures.extend(read(port_timing, results, args.top, set(args.clock_ports.split()),
+                         args.constraints) or [])
     failures.extend(read(macro_placement, results, args.lef, args.halo, macros) or [])
 
     for failure in failures:
