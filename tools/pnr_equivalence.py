@@ -139,6 +139,7 @@ def main():
     plan = [entry for entry in plan if entry[0] not in last] + \
         [entry for name in last for entry in plan if entry[0] == name]
     only = set(args.only.split())
+    unknown = sorted(only - {module for module, _ in plan})
     if only:
         plan = [entry for entry in plan if entry[0] in only]
     netlists = []
@@ -146,8 +147,17 @@ def main():
         name, _, path = entry.partition("=")
         netlists.append((name, pathlib.Path(path).resolve()))
 
+    # a module that is named but not planned, or an empty plan, proves nothing and fails
     failed = 0
     summary = []
+    for module in unknown:
+        summary.append(f"FAIL equivalence {module}: neither a unit nor a level")
+        print(summary[-1], flush=True)
+        failed += 1
+    if not plan:
+        summary.append("FAIL equivalence: no module to prove")
+        print(summary[-1], flush=True)
+        failed += 1
     for module, boxes in plan:
         ref_folder = args.out / "ref" / module
         shutil.rmtree(ref_folder, ignore_errors=True)
