@@ -15,12 +15,13 @@ foreach corner $::env(CORNERS) {
 puts $report "setup_violations [sta::endpoint_violation_count max]"
 puts $report "hold_violations [sta::endpoint_violation_count min]"
 
-# signal nets with two or more pins and no wire
+# Nets of two or more pins with no wire, clock nets included. The tree builder marks its nets as
+# CLOCK, so a check of SIGNAL nets alone skips the whole tree.
 set block [ord::get_db_block]
 set signal_nets 0
 set unrouted 0
 foreach net [$block getNets] {
-  if { [$net getSigType] ne "SIGNAL" } {
+  if { [$net getSigType] in { POWER GROUND } } {
     continue
   }
   set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
