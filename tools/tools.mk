@@ -143,19 +143,21 @@ pnr-gates:
 	  status=$$?; tail -3 $(PNR_GATES)/sim.log; exit $$status
 
 # every control output known after a reset from X, four-state with no random start: the RTL of
-# the shipped build and the routed netlist of the laid-out one
+# the shipped build, and the synthesized and routed netlists of the laid-out one
 PNR_XSTART = $(PNR_DIR)/xstart
+PNR_XSTART_NETLIST_synthesized = $(PNR_DIR)/synth/sco_top.v
+PNR_XSTART_NETLIST_routed = $(PNR_RESULTS)/6_final.v
 
 pnr-xstart:
 	rm -rf $(PNR_XSTART) && mkdir -p $(PNR_XSTART)
 	printf '%s\n' -f dv/tb/tb_xstart.f > $(PNR_XSTART)/rtl.f
-	printf '%s\n' +incdir+rtl +incdir+dv/tb rtl/sco_pkg.sv dv/tb/sco_tb_pkg.sv dv/tb/tb_xstart.sv \
-	  $(PNR_RESULTS)/6_final.v -f rtl/asap7/models.f $(STDCELL_MODELS) > $(PNR_XSTART)/routed.f
 	poppy sim --timescale 1ps/1ps -f $(PNR_XSTART)/rtl.f --top tb_xstart --seed 1 \
 	  > $(PNR_XSTART)/rtl.log 2>&1; echo $$? > $(PNR_XSTART)/rtl.status
-	poppy sim --timescale 1ps/1ps -nospecify -f $(PNR_XSTART)/routed.f $(PNR_DEFINES) --top tb_xstart --seed 1 \
-	  > $(PNR_XSTART)/routed.log 2>&1; echo $$? > $(PNR_XSTART)/routed.status
-	@failed=0; for run in rtl routed; do \
+	$(foreach netlist,synthesized routed,printf '%s\n' +incdir+rtl +incdir+dv/tb rtl/sco_pkg.sv dv/tb/sco_tb_pkg.sv \
+	  dv/tb/tb_xstart.sv $(PNR_XSTART_NETLIST_$(netlist)) -f rtl/asap7/models.f $(STDCELL_MODELS) > $(PNR_XSTART)/$(netlist).f; \
+	  poppy sim --timescale 1ps/1ps -nospecify -f $(PNR_XSTART)/$(netlist).f $(PNR_DEFINES) --top tb_xstart --seed 1 \
+	  > $(PNR_XSTART)/$(netlist).log 2>&1; echo $$? > $(PNR_XSTART)/$(netlist).status;)
+	@failed=0; for run in rtl synthesized routed; do \
 	  if [ "$$(cat $(PNR_XSTART)/$$run.status)" = 0 ] && grep -q "^1 passed, 0 failed" $(PNR_XSTART)/$$run.log; \
 	  then echo "PASS x-start $$run"; else echo "FAIL x-start $$run"; tail -5 $(PNR_XSTART)/$$run.log; failed=1; fi; \
 	done; exit $$failed
