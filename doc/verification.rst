@@ -2222,7 +2222,7 @@ The layout passes when all of the following hold:
 
    * - Check
      - Source
-   * - every signal net of two or more pins routed
+   * - every net of two or more pins routed, clock nets included
      - the routed database
    * - no violation left by the detailed router
      - the router's last count
@@ -2234,7 +2234,9 @@ The layout passes when all of the following hold:
        that the ports are timed against (:doc:`interface`, "Port timing")
      - the sign-off timing, or a measurement on the finished layout where
        its sign-off report predates the check
-   * - a minimum and a maximum delay on every port bit but the clock
+   * - a minimum and a maximum delay on every port bit but the clock, for
+       both edges on the rising edge of the ports' clock, none looser than
+       the constraints give
      - the final constraints
    * - every macro of the netlist placed, no two closer than the halo
      - the final placement
@@ -2242,14 +2244,14 @@ The layout passes when all of the following hold:
        ``sco_datapath``, ``sco_core`` and ``sco_top`` proved equal to theirs
        with the units below them as black boxes
      - the equivalence checker (exit status 0 only)
-   * - the synthesized netlist passes ``top_identity``, and the routed one
-       leaves reset with every control output known
+   * - the synthesized netlist passes ``top_identity``, and the synthesized
+       and routed netlists leave reset with every control output known
      - the simulator
 
-A report, section, step log or line that cannot be read fails the check. The
-wall time and peak memory of each step are printed with the figures, and the
-clock arrival and the worst paths of each corner are kept beside the
-sign-off figures.
+A report, section, step log or line that cannot be read fails the check,
+and every other check is still made. The wall time and peak memory of each
+step are printed with the figures, and the clock arrival and the worst paths
+of each corner are kept beside the sign-off figures.
 
 The equivalence check is taken unit by unit, because the routed netlist of
 the reduced build is too large to prove in one piece. Synthesis keeps the
