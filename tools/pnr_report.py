@@ -239,6 +239,80 @@ def port_delays(sdc, ports, clocks, limits, port_clock):
     return missing, loose
 
 
+EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
+              "set_disable_timing", "set_case_analysis", "set_clock_groups")
+
+
+def commands(sdc):
+    return re.sub(r"\\\n\s*", " ", text(sdc)).splitlines()
+
+
+def clock_constraints(sdc, constraints):
+    """Clocks, uncertainty and exceptions of the final constraints that differ from the
+    constraints of the design."""
+    (period,) = sdc_values(constraints, ("clock_period",))
+    earliest, latest = register_range(constraints)
+    source = commands(constraints)
+    names = [match.group(1) for line in source
+             for match in [re.match(r"^create_clock\s+-name\s+(\S+)", line)] if match]
+    margins = {float(match.group(1)) for line in source
+               for match in [re.match(rf"^set_clock_uncertainty\s+({NUMBER})\s", line)] if match}
+    if not names or len(margins) != 1:
+        raise Unread(f"{constraints}: no clock, or not one clock uncertainty")
+    margin = margins.pop()
+    allowed = {match.group(1) for line in source
+               for match in [re.match(r"^set_false_path\s+-from\s+\[get_ports\s+\{?([^\s}\]]+)\}?\]\s*$",
+                                      line)] if match}
+
+    periods, uncertainty, latency, differ = {}, {}, {}, []
+    for line in commands(sdc):
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "create_clock":
+            match = re.match(rf"^create_clock\s+-name\s+(\S+)\s+-period\s+({NUMBER})", line)
+            if not match:
+                raise Unread(f"{sdc}: cannot parse '{line}'")
+            periods[match.group(1)] = float(match.group(2))
+        elif words[0] == "set_clock_uncertainty":
+            match = re.match(rf"^set_clock_uncertainty\s+((?:-setup|-hold)\s+)?({NUMBER})\s+(\S+)\s*$", line)
+            if not match:
+                raise Unread(f"{sdc}: cannot parse '{line}'")
+            sides = [match.group(1).strip()] if match.group(1) else ["-setup", "-hold"]
+            for side in sides:
+                uncertainty[(match.group(3), side)] = float(match.group(2))
+        elif words[0] == "set_clock_latency" and "-source" in words:
+            match = re.match(rf"^set_clock_latency\s+-source\s+(-early|-late)\s+({NUMBER})\s+"
+                             r"\[get_clocks \{([^}]*)\}\]\s*$", line)
+            if not match:
+                raise Unread(f"{sdc}: cannot parse '{line}'")
+            latency[(match.group(3), match.group(1))] = float(match.group(2))
+        elif words[0] in EXCEPTIONS:
+            match = re.match(r"^set_false_path\s+-from\s+\[get_ports \{([^}\s]+)\}\]\s*$", line)
+            if not match or match.group(1) not in allowed:
+                differ.append(f"exception {' '.join(words)[:120]}")
+
+    for name in names:
+        if periods.get(name) != period:
+            differ.append(f"clock {name} period {periods.get(name)}, not {period:g}")
+        for side in ("-setup", "-hold"):
+            if uncertainty.get((name, side), -math.inf) < margin:
+                differ.append(f"clock {name} {side[1:]} uncertainty {uncertainty.get((name, side))}, "
+                              f"not {margin:g}")
+    if not latency:
+        differ.append("no source latency of the ports' clock")
+    for (name, side), value in latency.items():
+        if value != (earliest if side == "-early" else latest):
+            differ.append(f"clock {name} source latency {side[1:]} {value:g}")
+    return names, differ
+
+
+def constraint_check(results, constraints):
+    names, differ = clock_constraints(results / "6_final.sdc", constraints)
+    print(f"constraints: clocks {' '.join(names)}, {len(differ)} differences from {constraints.name}")
+    return [f"final constraints: {item}" for item in differ]
+
+
 def lef_sizes(lefs):
     sizes = {}
     for lef in lefs:
@@ -430,6 +504,7 @@ def main():
     failures.extend(read(router, logs / "5_2_route.log") or [])
     failures.extend(read(port_timing, results, args.top, set(args.clock_ports.split()),
                          args.constraints) or [])
+    failures.extend(read(constraint_check, results, args.constraints) or [])
     failures.extend(read(macro_placement, results, args.lef, args.halo, macros) or [])
 
     for failure in failures:
