@@ -2238,6 +2238,9 @@ The layout passes when all of the following hold:
        both edges on the rising edge of the ports' clock, none looser than
        the constraints give
      - the final constraints
+   * - the period, uncertainty and source latency of every clock as the
+       constraints give them, and no timing exception but theirs from a port
+     - the final constraints
    * - every macro of the netlist placed, no two closer than the halo
      - the final placement
    * - every unit of the routed netlist proved equal to its RTL, and
