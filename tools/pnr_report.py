@@ -2,6 +2,8 @@
 """Reads the layout's reports and prints its sign-off figures; exits 1 on a failed or unread check."""
 import argparse
 import gzip
+import hashlib
+import math
 import pathlib
 import re
 import sys
@@ -19,7 +21,7 @@ class Unread(Exception):
 
 def text(path):
     if not path.is_file():
-        raise Unread(f"missing report {path}")
+        raise Unread(f"missing file {path}")
     opener = gzip.open if path.suffix == ".gz" else open
     with opener(path, "rt", errors="replace") as handle:
         return handle.read()
@@ -38,7 +40,10 @@ def figure_lines(path, keys):
         if key not in keys or len(words) != 2 + keys[key] \
                 or not re.fullmatch(NUMBER, words[-1]):
             raise Unread(f"{path}:{number}: cannot parse '{line}'")
-        figures[tuple(words[:-1])] = float(words[-1])
+        name = tuple(words[:-1])
+        if name in figures:
+            raise Unread(f"{path}:{number}: second line for {' '.join(name)}")
+        figures[name] = float(words[-1])
     return figures
 
 
@@ -49,28 +54,82 @@ def require(figures, keys, corners, path):
                 raise Unread(f"{path}: no line for {' '.join(name)}")
 
 
-def signoff(path, corners, arrival):
-    """Sign-off figures, with the clock arrival from the arrival report where the sign-off report
-    has none."""
+def signoff(path, corners):
     figures = figure_lines(path, {**SIGNOFF_KEYS, **ARRIVAL_KEYS})
     require(figures, SIGNOFF_KEYS, corners, path)
-    if not any(name[0] in ARRIVAL_KEYS for name in figures) and arrival:
-        figures.update(figure_lines(arrival, ARRIVAL_KEYS))
-        path = arrival
-    require(figures, ARRIVAL_KEYS, corners, path)
     return figures
+
+
+MEASURED = ("6_final.odb", "6_final.sdc", "6_final.spef")
+
+
+def digest(path):
+    if not path.is_file():
+        raise Unread(f"missing file {path}")
+    sha = hashlib.sha256()
+    with open(path, "rb") as handle:
+        for block in iter(lambda: handle.read(1 << 20), b""):
+            sha.update(block)
+    return sha.hexdigest()
+
+
+def same_layout(arrival, results):
+    """An arrival report counts only for the layout that it was measured on, whose files the
+    measurement lists with their digests beside it."""
+    listing = arrival.with_suffix(".sha256")
+    digests = {}
+    for line in text(listing).splitlines():
+        words = line.split()
+        if len(words) != 2:
+            raise Unread(f"{listing}: cannot parse '{line}'")
+        digests[pathlib.Path(words[1]).name] = words[0]
+    for name in MEASURED:
+        if name not in digests:
+            raise Unread(f"{listing}: no digest of {name}")
+        if digests[name] != digest(results / name):
+            raise Unread(f"{arrival} was measured on another layout, its {name} differs")
+
+
+def clock_arrival(figures, corners, path, arrival, results):
+    """Clock arrival lines of the sign-off report, or of the arrival report where the sign-off
+    report has none."""
+    if any(name[0] in ARRIVAL_KEYS for name in figures):
+        found = figures
+    elif arrival:
+        same_layout(arrival, results)
+        found = figure_lines(arrival, ARRIVAL_KEYS)
+        path = arrival
+    else:
+        raise Unread(f"{path}: no clock arrival lines, and no arrival report")
+    require(found, ARRIVAL_KEYS, corners, path)
+    return found
+
+
+def sdc_values(sdc, names):
+    body = text(sdc)
+    values = []
+    for name in names:
+        match = re.search(rf"^set\s+{name}\s+({NUMBER})\s*$", body, re.M)
+        if not match:
+            raise Unread(f"{sdc}: no value for {name}")
+        values.append(float(match.group(1)))
+    return values
 
 
 def register_range(sdc):
     """Arrival range of the register clock that the ports are timed against."""
-    body = text(sdc)
-    bounds = []
-    for name in ("register_earliest", "register_latest"):
-        match = re.search(rf"^set\s+{name}\s+({NUMBER})\s*$", body, re.M)
-        if not match:
-            raise Unread(f"{sdc}: no value for {name}")
-        bounds.append(float(match.group(1)))
-    return tuple(bounds)
+    return tuple(sdc_values(sdc, ("register_earliest", "register_latest")))
+
+
+def port_limits(sdc):
+    """Port delays of the constraints, and the one clock that they are given on."""
+    names = ("input_max", "input_min", "output_max", "output_min")
+    limits = {(name.split("_")[0], "-" + name.split("_")[1]): value
+              for name, value in zip(names, sdc_values(sdc, names))}
+    clocks = set(re.findall(r"^set_(?:input|output)_delay\s.*-clock\s+(\S+)", text(sdc), re.M))
+    if len(clocks) != 1:
+        raise Unread(f"{sdc}: the port delays name {len(clocks)} clocks, not one")
+    return limits, clocks.pop()
 
 
 def route_violations(log):
@@ -80,26 +139,44 @@ def route_violations(log):
     return int(counts[-1])
 
 
-STEPS = ("2_1_floorplan", "2_2_floorplan_macro", "3_3_place_gp", "3_4_place_resized", "4_1_cts",
-         "5_1_grt", "5_2_route", "6_report")
+STEPS = ("1_synth", "2_1_floorplan", "2_2_floorplan_macro", "2_3_floorplan_tapcell",
+         "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop", "3_3_place_gp",
+         "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route", "5_3_fillcell",
+         "6_1_fill", "6_report", "6_1_merge")
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
+                     r"Peak memory: (\d+)KB\.\s*$", re.M)
+
+
+def elapsed(log):
+    match = ELAPSED.search(text(log))
+    if not match:
+        return None
+    hours, minutes, seconds, peak = match.groups()
+    return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), int(peak) / 1024
 
 
 def step_resources(logs):
-    """Wall time in seconds and peak memory in MB of every step of the flow, from its log."""
+    """Wall time in seconds and peak memory in MB of every step of the flow, from its log. A log
+    of no step (another run's output in the same folder) is listed and skipped."""
     steps = {}
-    for log in sorted(logs.glob("*.log")):
-        if log.name.endswith(".tmp.log"):
-            continue
-        match = re.search(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
-                          r"Peak memory: (\d+)KB\.\s*$", text(log), re.M)
-        if not match:
-            raise Unread(f"{log}: no elapsed time and peak memory")
-        hours, minutes, seconds, peak = match.groups()
-        steps[log.stem] = (int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), int(peak) / 1024)
+    others = []
+    unread = []
     for step in STEPS:
-        if step not in steps:
-            raise Unread(f"{logs}: no log of the step {step}")
-    return steps
+        log = logs / f"{step}.log"
+        figures = elapsed(log) if log.is_file() else None
+        if figures is None:
+            unread.append(step)
+        else:
+            steps[step] = figures
+    for log in sorted(logs.glob("*.log")):
+        if log.stem in STEPS or log.name.endswith(".tmp.log"):
+            continue
+        figures = elapsed(log)
+        if figures is None:
+            others.append(log.name)
+        else:
+            steps[log.stem] = figures
+    return steps, others, unread
 
 
 def netlist_ports(netlist, top):
@@ -126,28 +203,114 @@ def netlist_ports(netlist, top):
     return ports
 
 
-def port_delays(sdc, ports, clocks):
+def port_delays(sdc, ports, clocks, limits, port_clock):
+    """Port bits without a minimum or a maximum delay for both edges on the rising edge of the
+    ports' clock, and delays on that clock looser than the constraints give."""
     seen = {}
+    loose = []
     for number, line in enumerate(text(sdc).splitlines(), 1):
-        match = re.match(r"^set_(input|output)_delay\s", line)
-        if not match:
+        if not re.match(r"^set_(input|output)_delay\s", line):
             continue
-        sides = [side for side in ("-min", "-max") if f" {side}" in line] or ["-min", "-max"]
+        match = re.match(rf"^set_(input|output)_delay\s+({NUMBER})\s", line)
         targets = re.search(r"\[get_ports \{([^}]*)\}\]\s*$", line)
-        if not targets:
+        if not match or not targets:
             raise Unread(f"{sdc}:{number}: cannot parse '{line.strip()}'")
+        clock = re.search(r"\s-clock\s+(?:\[get_clocks \{([^}]*)\}\]|(\S+))", line)
+        if not clock or (clock.group(1) or clock.group(2)) != port_clock or " -clock_fall" in line:
+            continue
+        direction, value = match.group(1), float(match.group(2))
+        sides = [side for side in ("-min", "-max") if f" {side}" in line] or ["-min", "-max"]
+        edges = [edge for edge in ("-rise", "-fall") if f" {edge}" in line] or ["-rise", "-fall"]
         for name in targets.group(1).split():
             name = name.replace("\\", "")
             for side in sides:
-                seen.setdefault(name, set()).add((match.group(1), side))
+                limit = limits[(direction, side)]
+                if value < limit if side == "-max" else value > limit:
+                    loose.append(f"{name} {direction} {side} {value:g}")
+                for edge in edges:
+                    seen.setdefault(name, set()).add((direction, side, edge))
     missing = []
     for name, direction in sorted(ports.items()):
         if name in clocks:
             continue
         for side in ("-min", "-max"):
-            if (direction, side) not in seen.get(name, set()):
+            if any((direction, side, edge) not in seen.get(name, set()) for edge in ("-rise", "-fall")):
                 missing.append(f"{name} {direction} {side}")
-    return missing
+    return missing, loose
+
+
+EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
+              "set_disable_timing", "set_case_analysis", "set_clock_groups")
+
+
+def commands(sdc):
+    return re.sub(r"\\\n\s*", " ", text(sdc)).splitlines()
+
+
+def clock_constraints(sdc, constraints):
+    """Clocks, uncertainty and exceptions of the final constraints that differ from the
+    constraints of the design."""
+    (period,) = sdc_values(constraints, ("clock_period",))
+    earliest, latest = register_range(constraints)
+    source = commands(constraints)
+    names = [match.group(1) for line in source
+             for match in [re.match(r"^create_clock\s+-name\s+(\S+)", line)] if match]
+    margins = {float(match.group(1)) for line in source
+               for match in [re.match(rf"^set_clock_uncertainty\s+({NUMBER})\s", line)] if match}
+    if not names or len(margins) != 1:
+        raise Unread(f"{constraints}: no clock, or not one clock uncertainty")
+    margin = margins.pop()
+    allowed = {match.group(1) for line in source
+               for match in [re.match(r"^set_false_path\s+-from\s+\[get_ports\s+\{?([^\s}\]]+)\}?\]\s*$",
+                                      line)] if match}
+
+    periods, uncertainty, latency, differ = {}, {}, {}, []
+    for line in commands(sdc):
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "create_clock":
+            match = re.match(rf"^create_clock\s+-name\s+(\S+)\s+-period\s+({NUMBER})", line)
+            if not match:
+                raise Unread(f"{sdc}: cannot parse '{line}'")
+            periods[match.group(1)] = float(match.group(2))
+        elif words[0] == "set_clock_uncertainty":
+            match = re.match(rf"^set_clock_uncertainty\s+((?:-setup|-hold)\s+)?({NUMBER})\s+(\S+)\s*$", line)
+            if not match:
+                raise Unread(f"{sdc}: cannot parse '{line}'")
+            sides = [match.group(1).strip()] if match.group(1) else ["-setup", "-hold"]
+            for side in sides:
+                uncertainty[(match.group(3), side)] = float(match.group(2))
+        elif words[0] == "set_clock_latency" and "-source" in words:
+            match = re.match(rf"^set_clock_latency\s+-source\s+(-early|-late)\s+({NUMBER})\s+"
+                             r"\[get_clocks \{([^}]*)\}\]\s*$", line)
+            if not match:
+                raise Unread(f"{sdc}: cannot parse '{line}'")
+            latency[(match.group(3), match.group(1))] = float(match.group(2))
+        elif words[0] in EXCEPTIONS:
+            match = re.match(r"^set_false_path\s+-from\s+\[get_ports \{([^}\s]+)\}\]\s*$", line)
+            if not match or match.group(1) not in allowed:
+                differ.append(f"exception {' '.join(words)[:120]}")
+
+    for name in names:
+        if periods.get(name) != period:
+            differ.append(f"clock {name} period {periods.get(name)}, not {period:g}")
+        for side in ("-setup", "-hold"):
+            if uncertainty.get((name, side), -math.inf) < margin:
+                differ.append(f"clock {name} {side[1:]} uncertainty {uncertainty.get((name, side))}, "
+                              f"not {margin:g}")
+    if not latency:
+        differ.append("no source latency of the ports' clock")
+    for (name, side), value in latency.items():
+        if value != (earliest if side == "-early" else latest):
+            differ.append(f"clock {name} source latency {side[1:]} {value:g}")
+    return names, differ
+
+
+def constraint_check(results, constraints):
+    names, differ = clock_constraints(results / "6_final.sdc", constraints)
+    print(f"constraints: clocks {' '.join(names)}, {len(differ)} differences from {constraints.name}")
+    return [f"final constraints: {item}" for item in differ]
 
 
 def lef_sizes(lefs):
@@ -198,6 +361,106 @@ def cell_counts(stat):
     return int(total.group(1)), registers, macros
 
 
+def synthesis(stat):
+    cells, registers, macros = cell_counts(stat)
+    print(f"synthesis: {cells} cells, {registers} flip-flops, {macros} macros")
+    return macros
+
+
+def timing(figures, corners):
+    failures = []
+    for corner in corners:
+        setup = figures[("setup_worst_slack", corner)]
+        hold = figures[("hold_worst_slack", corner)]
+        print(f"corner {corner}: setup worst slack {setup:.1f} ps (TNS "
+              f"{figures[('setup_tns', corner)]:.1f}), hold worst slack {hold:.1f} ps "
+              f"(TNS {figures[('hold_tns', corner)]:.1f})")
+        for kind, slack in (("setup", setup), ("hold", hold)):
+            if not math.isfinite(slack):
+                failures.append(f"no {kind} path timed at {corner}")
+            elif slack < 0:
+                failures.append(f"negative {kind} slack at {corner}")
+    for key in ("setup_violations", "hold_violations"):
+        if figures[(key,)]:
+            failures.append(f"{int(figures[(key,)])} {key.replace('_', ' ')}")
+    return failures
+
+
+def arrival_range(arrival, corners, constraints):
+    failures = []
+    register_earliest, register_latest = register_range(constraints)
+    for corner in corners:
+        earliest = arrival[("clock_arrival_earliest", corner)]
+        latest = arrival[("clock_arrival_latest", corner)]
+        print(f"corner {corner}: clock arrival {earliest:.2f} to {latest:.2f} ps after clk_i, "
+              f"ports timed for {register_earliest:g} to {register_latest:g} ps")
+        if earliest < register_earliest or latest > register_latest:
+            failures.append(f"clock arrival at {corner} ({earliest:.2f} to {latest:.2f} ps) "
+                            f"outside {register_earliest:g} to {register_latest:g} ps")
+    return failures
+
+
+def routing(figures):
+    failures = []
+    print(f"routing: {int(figures[('signal_nets',)])} signal nets, "
+          f"{int(figures[('unrouted_nets',)])} unrouted")
+    if figures[("unrouted_nets",)]:
+        failures.append("unrouted nets")
+    return failures
+
+
+def router(route_log):
+    violations = route_violations(route_log)
+    print(f"router DRC violations: {violations}")
+    return [f"{violations} router DRC violations"] if violations else []
+
+
+def resources(logs):
+    steps, others, unread = step_resources(logs)
+    for step, (wall, peak) in steps.items():
+        print(f"step {step}: {wall:.0f} s, peak {peak:.0f} MB")
+    if steps:
+        print(f"steps: {sum(wall for wall, _ in steps.values()):.0f} s in all, peak "
+              f"{max(peak for _, peak in steps.values()):.0f} MB")
+    if others:
+        print(f"logs of no step, not read: {' '.join(others)}")
+    if unread:
+        return [f"{logs}: no log with elapsed time and peak memory of the steps {' '.join(unread)}"]
+    return []
+
+
+def port_timing(results, top, clocks, constraints):
+    failures = []
+    ports = netlist_ports(results / "6_final.v", top)
+    limits, port_clock = port_limits(constraints)
+    missing, loose = port_delays(results / "6_final.sdc", ports, clocks, limits, port_clock)
+    print(f"ports: {len(ports)} bits, {len(missing)} without a minimum and a maximum delay on "
+          f"{port_clock}, {len(loose)} delays looser than the constraints")
+    if missing:
+        failures.append("port delays missing: " + ", ".join(missing[:8]))
+    if loose:
+        failures.append("port delays looser than the constraints: " + ", ".join(loose[:8]))
+    return failures
+
+
+def macro_placement(results, lefs, halo, macros):
+    failures = []
+    values = halo.split()
+    try:
+        halo = tuple(float(value) for value in values)
+    except ValueError:
+        halo = ()
+    if len(halo) != 2:
+        raise Unread(f"halo '{' '.join(values)}' is not two numbers")
+    placed, too_close = macro_gaps(results / "6_final.def", lef_sizes(lefs), halo)
+    print(f"macros: {placed} placed, {len(too_close)} pairs closer than the halo")
+    if macros is not None and placed != macros:
+        failures.append(f"{placed} macros in the layout, {macros} in the netlist")
+    if too_close:
+        failures.append("macros inside a halo: " + ", ".join(too_close[:4]))
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--flow", required=True, type=pathlib.Path, help="the flow's WORK_HOME")
@@ -209,7 +472,7 @@ def main():
     parser.add_argument("--halo", default="2 2")
     parser.add_argument("--lef", action="append", default=[], type=pathlib.Path)
     parser.add_argument("--constraints", required=True, type=pathlib.Path,
-                        help="SDC that sets register_earliest and register_latest")
+                        help="SDC that sets register_earliest, register_latest and the port delays")
     parser.add_argument("--arrival", type=pathlib.Path,
                         help="clock arrival report of a layout whose sign-off report has none")
     args = parser.parse_args()
@@ -219,64 +482,30 @@ def main():
     results = args.flow / "results" / args.design
     corners = args.corners.split()
     failures = []
-    try:
-        cells, registers, macros = cell_counts(args.stat)
-        print(f"synthesis: {cells} cells, {registers} flip-flops, {macros} macros")
 
-        figures = signoff(reports / "6_signoff.rpt", corners, args.arrival)
-        register_earliest, register_latest = register_range(args.constraints)
-        for corner in corners:
-            setup = figures[("setup_worst_slack", corner)]
-            hold = figures[("hold_worst_slack", corner)]
-            print(f"corner {corner}: setup worst slack {setup:.1f} ps (TNS "
-                  f"{figures[('setup_tns', corner)]:.1f}), hold worst slack {hold:.1f} ps "
-                  f"(TNS {figures[('hold_tns', corner)]:.1f})")
-            if setup < 0:
-                failures.append(f"negative setup slack at {corner}")
-            if hold < 0:
-                failures.append(f"negative hold slack at {corner}")
-            earliest = figures[("clock_arrival_earliest", corner)]
-            latest = figures[("clock_arrival_latest", corner)]
-            print(f"corner {corner}: clock arrival {earliest:.2f} to {latest:.2f} ps after clk_i, "
-                  f"ports timed for {register_earliest:g} to {register_latest:g} ps")
-            if earliest < register_earliest or latest > register_latest:
-                failures.append(f"clock arrival at {corner} ({earliest:.2f} to {latest:.2f} ps) "
-                                f"outside {register_earliest:g} to {register_latest:g} ps")
-        for key in ("setup_violations", "hold_violations"):
-            if figures[(key,)]:
-                failures.append(f"{int(figures[(key,)])} {key.replace('_', ' ')}")
-        print(f"routing: {int(figures[('signal_nets',)])} signal nets, "
-              f"{int(figures[('unrouted_nets',)])} unrouted")
-        if figures[("unrouted_nets",)]:
-            failures.append("unrouted nets")
+    # every section runs after an unread one, and each unread input is a failure of its own
+    def read(section, *values):
+        try:
+            return section(*values)
+        except Unread as error:
+            failures.append(str(error))
+            return None
 
-        steps = step_resources(logs)
-        for step, (wall, peak) in steps.items():
-            print(f"step {step}: {wall:.0f} s, peak {peak:.0f} MB")
-        print(f"steps: {sum(wall for wall, _ in steps.values()):.0f} s in all, peak "
-              f"{max(peak for _, peak in steps.values()):.0f} MB")
-
-        violations = route_violations(logs / "5_2_route.log")
-        print(f"router DRC violations: {violations}")
-        if violations:
-            failures.append(f"{violations} router DRC violations")
-
-        ports = netlist_ports(results / "6_final.v", args.top)
-        missing = port_delays(results / "6_final.sdc", ports, set(args.clock_ports.split()))
-        print(f"ports: {len(ports)} bits, {len(missing)} without a minimum and a maximum delay")
-        if missing:
-            failures.append("port delays missing: " + ", ".join(missing[:8]))
-
-        halo = tuple(float(value) for value in args.halo.split())
-        placed, too_close = macro_gaps(results / "6_final.def", lef_sizes(args.lef), halo)
-        print(f"macros: {placed} placed, {len(too_close)} pairs closer than the halo")
-        if placed != macros:
-            failures.append(f"{placed} macros in the layout, {macros} in the netlist")
-        if too_close:
-            failures.append("macros inside a halo: " + ", ".join(too_close[:4]))
-    except Unread as error:
-        print(f"FAIL {error}")
-        return 1
+    macros = read(synthesis, args.stat)
+    figures = read(signoff, reports / "6_signoff.rpt", corners)
+    if figures is not None:
+        failures.extend(read(timing, figures, corners) or [])
+        arrival = read(clock_arrival, figures, corners, reports / "6_signoff.rpt", args.arrival,
+                       results)
+        if arrival is not None:
+            failures.extend(read(arrival_range, arrival, corners, args.constraints) or [])
+        failures.extend(read(routing, figures) or [])
+    failures.extend(read(resources, logs) or [])
+    failures.extend(read(router, logs / "5_2_route.log") or [])
+    failures.extend(read(port_timing, results, args.top, set(args.clock_ports.split()),
+                         args.constraints) or [])
+    failures.extend(read(constraint_check, results, args.constraints) or [])
+    failures.extend(read(macro_placement, results, args.lef, args.halo, macros) or [])
 
     for failure in failures:
         print(f"FAIL {failure}")
