@@ -2229,6 +2229,9 @@ The layout passes when all of the following hold:
    * - no negative setup or hold slack at the slow (WC) and fast (BC) corner,
        on extracted parasitics
      - the sign-off timing
+   * - no unclocked register pin, untimed endpoint, port without a delay or
+       combinational loop
+     - the timer's constraint check on the routed layout
    * - at each corner, the rising edge of ``clk_i`` reaches every register
        clock pin (flip-flops and macros) within the register clock range
        that the ports are timed against (:doc:`interface`, "Port timing")

@@ -15,6 +15,15 @@ foreach corner $::env(CORNERS) {
 puts $report "setup_violations [sta::endpoint_violation_count max]"
 puts $report "hold_violations [sta::endpoint_violation_count min]"
 
+# Gaps in the constraints: unclocked register pins, ports without a delay, untimed endpoints,
+# loops. A gap leaves its paths out of the slack figures above, so each warning fails the layout.
+set gaps $::env(REPORTS_DIR)/6_signoff_gaps.rpt
+check_setup -verbose > $gaps
+set channel [open $gaps r]
+set warnings [regexp -all -line {^Warning:} [read $channel]]
+close $channel
+puts $report "constraint_warnings $warnings"
+
 # Nets of two or more pins with no wire, clock nets included. The tree builder marks its nets as
 # CLOCK, so a check of SIGNAL nets alone skips the whole tree.
 set block [ord::get_db_block]
