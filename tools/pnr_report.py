@@ -11,6 +11,7 @@ import sys
 SIGNOFF_KEYS = {
     "setup_worst_slack": 1, "setup_tns": 1, "hold_worst_slack": 1, "hold_tns": 1,
     "setup_violations": 0, "hold_violations": 0, "signal_nets": 0, "unrouted_nets": 0,
+    "constraint_warnings": 0,
 }
 NUMBER = r"[-+]?(?:\d+\.?\d*(?:[eE][-+]?\d+)?|inf)"
 
@@ -383,6 +384,11 @@ def timing(figures, corners):
     for key in ("setup_violations", "hold_violations"):
         if figures[(key,)]:
             failures.append(f"{int(figures[(key,)])} {key.replace('_', ' ')}")
+    gaps = int(figures[("constraint_warnings",)])
+    print(f"constraints: {gaps} warnings of the timer's check for unclocked pins, missing delays, "
+          f"untimed endpoints and loops")
+    if gaps:
+        failures.append(f"{gaps} warnings of the timer's constraint check (6_signoff_gaps.rpt)")
     return failures
 
 
