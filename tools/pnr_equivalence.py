@@ -90,22 +90,52 @@ def prove(module, boxes, netlist, source, args, ref_folder):
     for line in (folder / "eq.log").read_text(errors="replace").splitlines():
         if "Verdict:" in line:
             verdict = line.split("Verdict:", 1)[1].strip()
-    # the checker's own peak covers the processes that it starts, and a point of one design with
-    # no partner in the other is named even where the proof passes
-    unmatched = ""
+    # The checker's own peak covers the processes that it starts. A point of either design with no
+    # partner, or one that is let off, has logic behind it that the proof does not cover, and
+    # fails the proof even where the checker exits with 0.
     try:
         report = json.loads((folder / "report.json").read_text())
         peak = str(int(report["resources"]["peak_rss_mb"]) * 1024)
-        one_sided = [design["free_variables"]["one_sided"] + design["compare_points"]["one_sided"]
-                     for design in report["designs"]]
-        if any(one_sided):
-            unmatched = f", points without a partner: {one_sided[0]} in the RTL, {one_sided[1]} in the netlist"
-    except (OSError, ValueError, KeyError, TypeError, IndexError):
-        pass
+        gaps = uncompared(report)
+    except (OSError, ValueError, KeyError, TypeError, IndexError, AttributeError) as error:
+        gaps = [f"report.json not read ({type(error).__name__})"]
+    if status == 0 and gaps:
+        status = "uncompared"
+    unmatched = f", {', '.join(gaps)}" if gaps else ""
     memory = f"{int(peak) / 1048576:.1f} GB" if peak.isdigit() else "peak unknown"
     connected = f", {len(opened)} open nets connected again, none read" if opened else ""
     return status, f"{wall:.0f} s, {memory}{unmatched}{connected}; {verdict[:300]}" + \
         "".join(f"\n  {line}" for line in opened)
+
+
+def uncompared(report):
+    """Points of either design that the proof left without a partner or let off."""
+    found = []
+    for design in report["designs"]:
+        side = {"golden": "RTL", "candidate": "netlist"}[design["role"]]
+        free, points = design["free_variables"], design["compare_points"]
+        counts = {
+            "free variables without a partner": free["one_sided"],
+            "compare points without a partner": points["one_sided"],
+            "open compare points": points["open"] + points["agreed_open"],
+            "broken compare points": points["broken"],
+            "skipped compare points": sum(points["skipped"].values()),
+            "ignored pins of cells with inputs alone": points["sink_only_pins_ignored"],
+        }
+        found += [f"{count} {what} in the {side}" for what, count in counts.items() if count]
+    counted = report["counted"]
+    let_off = {
+        "ignored pins of cells with inputs alone in both designs": report["sink_only_pins_ignored"],
+        "cells with inputs alone let off": counted["sinks_let_off"],
+        "instances dropped": sum(counted["instances_dropped"]),
+        "nets without a source let off": sum(map(bool, counted["no_source_let_off"])),
+    }
+    found += [f"{count} {what}" for what, count in let_off.items() if count]
+    comparison = report["comparison"]
+    missed = comparison["compare_points_comparable"] - comparison["compare_points_compared"]
+    if missed:
+        found.append(f"{missed} comparable points not compared")
+    return found
 
 
 def main():

@@ -11,7 +11,8 @@ import sys
 SIGNOFF_KEYS = {
     "setup_worst_slack": 1, "setup_tns": 1, "hold_worst_slack": 1, "hold_tns": 1,
     "setup_violations": 0, "hold_violations": 0, "signal_nets": 0, "unrouted_nets": 0,
-    "constraint_warnings": 0,
+    "constraint_warnings": 0, "drc_violations": 0, "antenna_violations": 0,
+    "wiring_faults": 0,
 }
 NUMBER = r"[-+]?(?:\d+\.?\d*(?:[eE][-+]?\d+)?|inf)"
 
@@ -421,6 +422,25 @@ def router(route_log):
     return [f"{violations} router DRC violations"] if violations else []
 
 
+def final_rules(figures):
+    """Markers of the design rule check on the final layout, which the router's own count leaves
+    out where they lie among cells, supplies, fill or blockages, antenna violations and faults of
+    the wiring check."""
+    markers = int(figures[("drc_violations",)])
+    antennas = int(figures[("antenna_violations",)])
+    faults = int(figures[("wiring_faults",)])
+    print(f"final layout: {markers} DRC markers, {antennas} antenna violations, {faults} wiring "
+          f"faults (opens, dead ends, loops)")
+    failures = []
+    if markers:
+        failures.append(f"{markers} DRC markers on the final layout (6_signoff_drc.rpt)")
+    if antennas:
+        failures.append(f"{antennas} antenna violations on the final layout (6_signoff_antennas.rpt)")
+    if faults:
+        failures.append(f"{faults} wiring faults on the final layout (6_report.log)")
+    return failures
+
+
 def resources(logs):
     steps, others, unread = step_resources(logs)
     for step, (wall, peak) in steps.items():
@@ -506,6 +526,7 @@ def main():
         if arrival is not None:
             failures.extend(read(arrival_range, arrival, corners, args.constraints) or [])
         failures.extend(read(routing, figures) or [])
+        failures.extend(read(final_rules, figures) or [])
     failures.extend(read(resources, logs) or [])
     failures.extend(read(router, logs / "5_2_route.log") or [])
     failures.extend(read(port_timing, results, args.top, set(args.clock_ports.split()),

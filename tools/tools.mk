@@ -52,6 +52,9 @@ PNR_FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr
   SCO_ROOT=$(CURDIR) SCO_NETLIST=$(CURDIR)/$(PNR_DIR)/synth/sco_top.v SCO_BUILD_TAG=$(PNR_TAG) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
+# the wiring check of the sign-off report
+PNR_FLOW_MAKE += SCO_WIRING_CHECK=$(CURDIR)/tools/pnr_wiring.tcl
+
 pnr-synth: | build
 	rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
 	SCO_LIBS="$(SYNTH_LIBS)" SCO_DEFINES="$(PNR_DEFINE_LIST)" SCO_FILES="$(SYN_FILES)" SCO_SDC=syn/constraints.sdc \
@@ -140,7 +143,8 @@ pnr-gates:
 	  +vectors=$(PNR_GATES)/vectors +capture=$(PNR_GATES)/capture.txt \
 	  +latency=$$(PYTHONPATH=dv/model python3 -c 'from sco_model.build import LATENCY; print(LATENCY)') \
 	  > $(PNR_GATES)/sim.log 2>&1; \
-	  status=$$?; tail -3 $(PNR_GATES)/sim.log; exit $$status
+	  status=$$?; tail -3 $(PNR_GATES)/sim.log; \
+	  grep -q "^[1-9][0-9]* passed, 0 failed" $(PNR_GATES)/sim.log || status=1; exit $$status
 
 # every control output known after a reset from X, four-state with no random start: the RTL of
 # the shipped build, and the synthesized and routed netlists of the laid-out one
