@@ -45,6 +45,21 @@ foreach net [$block getNets] {
 puts $report "signal_nets $signal_nets"
 puts $report "unrouted_nets $unrouted"
 
+# Design rules of the final layout, checked again because the router's count leaves out markers
+# among cells, at supplies, fill and blockages. The flow has deleted the routing obstructions by
+# now, so the V4 strips of pin_access.tcl, which have no mask shape, take no part.
+set drc $::env(REPORTS_DIR)/6_signoff_drc.rpt
+drt::check_drc -output_file $drc
+set channel [open $drc r]
+puts $report "drc_violations [regexp -all -line {^violation type:} [read $channel]]"
+close $channel
+puts $report "antenna_violations [check_antennas -report_file $::env(REPORTS_DIR)/6_signoff_antennas.rpt]"
+
+# opens and dead ends of the wiring, from a check of the router named by the make include
+if { [info exists ::env(SCO_WIRING_CHECK)] } {
+  source $::env(SCO_WIRING_CHECK)
+}
+
 close $report
 
 # clock arrival at the registers and the worst paths of each corner
