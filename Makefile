@@ -160,8 +160,15 @@ skew-equivalence: | build
 
 # layout sign-off of a reduced build, outside continuous integration; the steps are in
 # tools/tools.mk, and every check runs even after a failed one
+PNR_OUTPUTS = $(PNR_DIR)/synth $(PNR_FLOW) $(PNR_DIR)/flow.log $(PNR_EQ) $(PNR_GATES) $(PNR_XSTART) \
+  $(PNR_DIR)/signoff.txt
+
+# The last run's outputs are removed first, and a failed synthesis leaves no netlist, so that a
+# check whose input was not made fails for its lack rather than reading an older layout.
 pnr: | build
-	@status=0; $(MAKE) pnr-synth && $(MAKE) pnr-layout || status=1; \
+	@rm -rf $(PNR_OUTPUTS); status=0; \
+	if $(MAKE) pnr-synth; then $(MAKE) pnr-layout || status=1; \
+	else status=1; rm -f $(PNR_DIR)/synth/sco_top.v $(PNR_DIR)/synth/cells.txt; fi; \
 	for step in pnr-report pnr-equivalence pnr-gates pnr-xstart; do $(MAKE) $$step || status=1; done; \
 	test $$status -eq 0
 
