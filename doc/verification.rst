@@ -2226,6 +2226,11 @@ The layout passes when all of the following hold:
      - the routed database
    * - no violation left by the detailed router
      - the router's last count
+   * - no design rule marker on the final layout, including those among
+       cells, at supplies and in fill, and no antenna violation
+     - the router's design rule and antenna checks on the final layout
+   * - no open, dead end or loop in the wiring of any net
+     - the router's wiring check on the final layout
    * - no negative setup or hold slack at the slow (WC) and fast (BC) corner,
        on extracted parasitics
      - the sign-off timing
@@ -2249,7 +2254,8 @@ The layout passes when all of the following hold:
    * - every unit of the routed netlist proved equal to its RTL, and
        ``sco_datapath``, ``sco_core`` and ``sco_top`` proved equal to theirs
        with the units below them as black boxes
-     - the equivalence checker (exit status 0 only)
+     - the equivalence checker (exit status 0 only, with every point of
+       both designs compared)
    * - the synthesized netlist passes ``top_identity``, and the synthesized
        and routed netlists leave reset with every control output known
      - the simulator
@@ -2257,7 +2263,28 @@ The layout passes when all of the following hold:
 A report, section, step log or line that cannot be read fails the check,
 and every other check is still made. The wall time and peak memory of each
 step are printed with the figures, and the clock arrival and the worst paths
-of each corner are kept beside the sign-off figures.
+of each corner are kept beside the sign-off figures. ``make pnr`` first
+removes the synthesis, layout, equivalence and simulation outputs of the last
+run, and a failed synthesis leaves no netlist, so a check whose input was not
+made fails for its lack and never reads an older layout.
+
+The router's violation count leaves out markers among cells, at supplies,
+fill and blockages. The design rule check is therefore run again on the final
+layout, after fill and after the flow has deleted the routing obstructions.
+The V4 strips of ``syn/pnr/pin_access.tcl`` are such obstructions and have no
+mask shape. On the layout of this RTL the router left 484 markers outside its
+count, every one a V4 via of the VSS grid inside one of those strips. The
+same check run on that layout with the obstructions deleted finds no marker,
+no antenna violation and no wiring fault.
+
+The fast-corner library adds a default arc without a condition to the XOR and
+XNOR cells beside their conditional arcs. The cells are linked to the slow
+library, which has only the conditional arcs, so the timer leaves the default
+arc out at the fast corner. The conditional arcs still time all four
+transitions from each input at both corners, and the default arc repeats the
+table of the negative-unate arc. On the layout of this RTL, every transition
+of the 3,942 such cells has a fast-corner delay, and the worst hold slack of a
+path through one of them is 35.3 ps at the fast corner.
 
 The equivalence check is taken unit by unit, because the routed netlist of
 the reduced build is too large to prove in one piece. Synthesis keeps the
@@ -2274,6 +2301,18 @@ unread keeps its logic. Each unit is proved against its RTL with every input
 free. Each level is then proved with the modules below it as black boxes,
 compared at their pins, and since every box has been proved equal to its RTL
 at those pins, the whole routed netlist is equal to the RTL.
+
+A proof passes only with exit status 0 and a report of the checker in which
+every point of both designs has a partner and is compared. A point of one
+design with no partner in the other (a free variable or a compare point), an
+open, broken or skipped compare point, a pin or cell that the checker lets
+off, or a dropped instance fails the proof, because the logic behind such a
+point is compared with nothing. No such point was found in the 25 proofs
+that passed on the layout of this RTL (the eleven small units on the
+synthesized netlist, and the same units and the three levels on the routed
+netlist), nor in the routed ``sco_solver``, which had no answer within its
+budget. A flip-flop or gate that drives nothing is dropped by the checker
+without a count, and it cannot change any compared point.
 
 The written netlist of the layout can leave a module pin open where no cell
 inside the module reads it. Buffering during placement, clock tree synthesis
