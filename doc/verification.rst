@@ -2184,7 +2184,11 @@ cells, so the shipped build is only synthesized and timed (``make synth``).
 The 10 table macros and 28 register-file macros are placed before the
 standard cells by ``syn/pnr/macros.tcl``. It fills columns at the left and
 right core edges in turn, tallest macros first and centered in height, with
-a full halo (``MACRO_PLACE_HALO``) between neighbors. Left columns are
+a full halo (``MACRO_PLACE_HALO``) between neighbors. A register-file column
+that is shorter than the core shares its spare height out evenly, so its gaps
+are wider than the halo. The wires to the columns behind it cross such a
+column, and over a macro only M6 runs across, so with one-halo gaps the M6
+crossings crowded the pin edge and the router left shorts there. Left columns are
 mirrored so that every pin edge faces the core, and origins are snapped to
 the M3, M4 and M5 pitches so that each pin lies on a track. Rows stop one
 halo short of every macro (``MACRO_ROWS_HALO_X`` and ``_Y``), which leaves a

@@ -71,15 +71,23 @@ foreach name $masters {
       error "macro columns take more than half of the core width"
     }
 
+    # A register-file column that is shorter than the core shares its spare height out between
+    # its macros. Every wire to the columns behind it crosses the column, and over a macro only M6
+    # runs across, so the crossing wires crowd the pin edge unless the gaps are wide.
     set count [llength $column]
-    set stack [expr { $count * $height + ($count - 1) * $halo_y }]
+    set gap $halo_y
+    if { [string match "fakeregfile*" $name] } {
+      set even [expr { ($core_top - $core_bottom - $count * $height) / ($count + 1) }]
+      set gap [expr { max($halo_y, floor($even / 0.048) * 0.048) }]
+    }
+    set stack [expr { $count * $height + ($count - 1) * $gap }]
     set y [snap_up [expr { $core_bottom + 0.5 * ($core_top - $core_bottom - $stack) }] 0.048]
     foreach inst $column {
       if { $y + $height > $core_top } {
         error "macro column of $name does not fit the core height"
       }
       place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation -exact
-      set y [snap_up [expr { $y + $height + $halo_y }] 0.048]
+      set y [snap_up [expr { $y + $height + $gap }] 0.048]
     }
   }
 }
