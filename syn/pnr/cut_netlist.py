@@ -319,24 +319,50 @@ class Readers:
         return notes, quiet
 
 
+def unescape_modules(text):
+    """Writes an escaped module name that is a plain identifier as one (the router writes the variant
+    sco_stats_slot$1 as \\sco_stats_slot$1), so that both netlists name each module alike."""
+    for name in set(re.findall(r"^module\s+\\([A-Za-z_][\w$]*)\s", text, re.M)):
+        text = re.sub(rf"\\{re.escape(name)}(?=\s)", lambda _: name, text)
+    return text
+
+
+def variants(found, module):
+    """The module and the copies that synthesis wrote of it (name$1, name$2 ..) where its places came
+    out unlike. Every copy has the ports of the RTL module."""
+    pattern = re.compile(re.escape(module) + r"(\$\d+)?")
+    return sorted(name for name in found if pattern.fullmatch(name))
+
+
+def rename_instances(body, kinds, name):
+    for kind in kinds:
+        if kind != name:
+            body = re.sub(rf"^(\s*){re.escape(kind)}(?=\s)", lambda match: match.group(1) + name, body, flags=re.M)
+    return body
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("netlist", type=pathlib.Path)
     parser.add_argument("--top", required=True)
-    parser.add_argument("--box", action="append", default=[], help="a module written as a box, not copied")
+    parser.add_argument("--name", help="the name that the top is written under, its own by default")
+    parser.add_argument("--box", action="append", default=[],
+                        help="a module written as a box, not copied, with each copy of it")
     parser.add_argument("--restore-from", type=pathlib.Path,
                         help="a netlist of the same modules before layout, to connect open box outputs again")
     parser.add_argument("-o", "--output", required=True, type=pathlib.Path)
     args = parser.parse_args()
 
-    found = modules(args.netlist.read_text())
+    found = modules(unescape_modules(args.netlist.read_text()))
     if args.top not in found:
         print(f"{args.netlist}: no module {args.top}", file=sys.stderr)
         return 1
-    missing = [name for name in args.box if name not in found]
+    copies = {box: variants(found, box) for box in args.box}
+    missing = [name for name in args.box if not copies[name]]
     if missing:
         print(f"{args.netlist}: no module {', '.join(missing)} to leave as a box", file=sys.stderr)
         return 1
+    box_kinds = {kind for kinds in copies.values() for kind in kinds}
 
     # modules below the top, depth first, stopping at every box
     defined = set(found)
@@ -344,14 +370,15 @@ def main():
     pending = [args.top]
     while pending:
         name = pending.pop()
-        if name in kept or name in args.box:
+        if name in kept or name in box_kinds:
             continue
         kept.append(name)
         pending.extend(sorted(children(found[name], defined)))
 
     boxes_seen = set()
     for name in kept:
-        boxes_seen |= children(found[name], defined) & set(args.box)
+        seen = children(found[name], defined) & box_kinds
+        boxes_seen |= {box for box, kinds in copies.items() if seen & set(kinds)}
     unused = sorted(set(args.box) - boxes_seen)
     if unused:
         print(f"{args.top} holds no instance of {', '.join(unused)}", file=sys.stderr)
@@ -362,15 +389,15 @@ def main():
     notes = []
     refused = 0
     if args.restore_from and args.box:
-        reference = modules(args.restore_from.read_text())
+        reference = modules(unescape_modules(args.restore_from.read_text()))
         readers = Readers(dict(found))
-        outputs = {box: output_ports(found[box]) for box in args.box}
-        inputs = {box: input_ports(found[box]) for box in args.box}
+        outputs = {kind: output_ports(found[kind]) for kind in box_kinds}
+        inputs = {kind: input_ports(found[kind]) for kind in box_kinds}
         for name in kept:
             if name not in reference:
                 continue
             found[name], restored = restore(found[name], reference[name], outputs)
-            found[name], reconnected = reconnect_inputs(found[name], reference[name], args.box, inputs)
+            found[name], reconnected = reconnect_inputs(found[name], reference[name], sorted(box_kinds), inputs)
             opened = [(f"{pin} open, {net} connected to it", net, own) for pin, net, own in restored]
             opened += [(f"{pin} open, connected to {was}", net, False) for pin, net, was in reconnected]
             for line, net, own in opened:
@@ -378,6 +405,13 @@ def main():
                 refused += not quiet
                 notes.append(f"{'unread' if quiet else 'READ'} {name}: {line}; " + "; ".join(reasons or ["no reader"]))
 
+    # every copy of a box is proved against the RTL module on its own, so all are written as that box
+    for name in kept:
+        for box, kinds in copies.items():
+            found[name] = rename_instances(found[name], kinds, box)
+    if args.name and args.name != args.top:
+        found[args.top] = re.sub(rf"^module\s+{re.escape(args.top)}(?=\s*[(;])", f"module {args.name}",
+                                 found[args.top], count=1, flags=re.M)
     args.output.write_text("".join(found[name] for name in reversed(kept)))
     print(f"{args.top}: {len(kept)} modules, {len(args.box)} boxes, {len(notes)} open nets connected again, "
           f"{refused} of them read")
