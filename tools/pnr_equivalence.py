@@ -13,6 +13,7 @@ import time
 
 TOOLS = pathlib.Path(__file__).resolve().parent
 CUT = TOOLS.parent / "syn" / "pnr" / "cut_netlist.py"
+MODULE = re.compile(r"module\s+\\?([A-Za-z_][\w$]*)\s*[(;]")
 
 
 def run(command, log, cwd=None):
@@ -50,15 +51,22 @@ def reference(module, boxes, args, folder):
     return status
 
 
-def prove(module, boxes, netlist, source, args, ref_folder):
-    folder = args.out / netlist / module
+def copies(module, names):
+    """The module and the copies of it that synthesis wrote for places that came out unlike (name$1 ..),
+    or the module alone where the netlist has none, so that the cut names what is missing."""
+    pattern = re.compile(re.escape(module) + r"(\$\d+)?")
+    return sorted(name for name in names if pattern.fullmatch(name)) or [module]
+
+
+def prove(module, copy, boxes, netlist, source, args, ref_folder):
+    folder = args.out / netlist / copy.replace("$", "_")
     shutil.rmtree(folder, ignore_errors=True)
     inputs = folder / "in"
     inputs.mkdir(parents=True)
     for name in ("ref.v", "ref.v.boxes", "findings.txt"):
         shutil.copy2(ref_folder / name, inputs / name)
 
-    cut = [sys.executable, str(CUT), str(source), "--top", module, "-o", str(inputs / "netlist.v")]
+    cut = [sys.executable, str(CUT), str(source), "--top", copy, "--name", module, "-o", str(inputs / "netlist.v")]
     for box in boxes:
         cut += ["--box", box]
     if boxes and args.before and args.before != source:
@@ -143,9 +151,12 @@ def main():
     if only:
         plan = [entry for entry in plan if entry[0] in only]
     netlists = []
+    modules = {}
     for entry in args.netlist:
         name, _, path = entry.partition("=")
         netlists.append((name, pathlib.Path(path).resolve()))
+        with open(path, errors="replace") as handle:
+            modules[name] = {match.group(1) for match in map(MODULE.match, handle) if match}
 
     # a module that is named but not planned, or an empty plan, proves nothing and fails
     failed = 0
@@ -168,15 +179,16 @@ def main():
             print(summary[-1], flush=True)
             continue
         for name, source in netlists:
-            status, detail = prove(module, boxes, name, source, args, ref_folder)
-            boxed = f" ({len(boxes)} units as boxes)" if boxes else ""
-            if status == 0:
-                line = f"PASS equivalence {name} {module}{boxed}: {detail}"
-            else:
-                line = f"FAIL equivalence {name} {module}{boxed}: exit {status}, {detail}"
-                failed += 1
-            summary.append(line)
-            print(line, flush=True)
+            for copy in copies(module, modules[name]):
+                status, detail = prove(module, copy, boxes, name, source, args, ref_folder)
+                boxed = f" ({len(boxes)} units as boxes)" if boxes else ""
+                if status == 0:
+                    line = f"PASS equivalence {name} {copy}{boxed}: {detail}"
+                else:
+                    line = f"FAIL equivalence {name} {copy}{boxed}: exit {status}, {detail}"
+                    failed += 1
+                summary.append(line)
+                print(line, flush=True)
 
     names = "_".join(name for name, _ in netlists)
     (args.out / f"summary_{names}.txt").write_text("\n".join(summary) + "\n")
