@@ -2247,8 +2247,8 @@ The layout passes when all of the following hold:
    * - every macro of the netlist placed, no two closer than the halo
      - the final placement
    * - every unit of the routed netlist proved equal to its RTL, and
-       ``sco_datapath``, ``sco_core`` and ``sco_top`` proved equal to theirs
-       with the units below them as black boxes
+       ``sco_datapath``, ``sco_stats``, ``sco_core`` and ``sco_top`` proved
+       equal to theirs with the units below them as black boxes
      - the equivalence checker (exit status 0 only)
    * - the synthesized netlist passes ``top_identity``, and the synthesized
        and routed netlists leave reset with every control output known
@@ -2262,10 +2262,12 @@ of each corner are kept beside the sign-off figures.
 The equivalence check is taken unit by unit, because the routed netlist of
 the reduced build is too large to prove in one piece. Synthesis keeps the
 units (``sco_ingress``, ``sco_lutpool``, ``sco_ogain``, ``sco_skew``,
-``sco_egress``, ``sco_period``, ``sco_stats``, ``sco_hist``, ``sco_solver``,
-``sco_coef``, ``sco_tloop``, ``sco_health``, ``sco_regs`` and
-``sco_rst_sync``) and the levels ``sco_datapath`` and ``sco_core`` as modules
-with the ports of their RTL, and no logic crosses a module port. The layout
+``sco_egress``, ``sco_period``, ``sco_hist``, ``sco_solver``, ``sco_coef``,
+``sco_tloop``, ``sco_health``, ``sco_regs``, ``sco_rst_sync``, and the parts of
+the statistics ``sco_stats_lanes``, ``sco_stats_slot``,
+``sco_stats_variation``, ``sco_stats_flags`` and ``sco_stats_port``) and the
+levels ``sco_datapath``, ``sco_stats`` and ``sco_core`` as modules with the
+ports of their RTL, and no logic crosses a module port. The layout
 keeps that hierarchy and adds no port, so buffers, the clock tree and hold
 cells stay on one side of every port, and it keeps every cell that drives a
 module's output port or the input of a module below it
@@ -2274,6 +2276,21 @@ unread keeps its logic. Each unit is proved against its RTL with every input
 free. Each level is then proved with the modules below it as black boxes,
 compared at their pins, and since every box has been proved equal to its RTL
 at those pins, the whole routed netlist is equal to the RTL.
+
+Synthesis builds every instance of a kept module where it stands, and writes
+a copy of the module under a numbered name where two instances come out
+unlike. The four slots of the reduced build are written as
+``sco_stats_slot`` and ``sco_stats_slot$1`` to ``sco_stats_slot$3``. Every
+copy has the ports of the RTL module and is proved against it on its own,
+and the level above takes each copy as a black box of the RTL module.
+
+The statistics are split into their parts because the unit as a whole came
+close to its time and memory budget. Of the parts, only the lane products
+(``sco_stats_lanes``) take more than a few seconds. Every lane there squares
+and multiplies its samples, differences and second differences, and rounds
+each product at a shift that is an input. The solver stays one unit. Its sequencer
+(``sco_solver_seq``) alone was not proved within the budget, with five bits of
+the next microcode address open, while the whole solver proves within it.
 
 The written netlist of the layout can leave a module pin open where no cell
 inside the module reads it. Buffering during placement, clock tree synthesis

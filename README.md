@@ -284,6 +284,8 @@ runs).
 | synthesis of units alone | `sco_coef` met with 6 ps to spare (60,463 cells, with the remainders of the limits), `sco_health` met with 49 ps to spare (19,969 cells), `sco_solver` with 46 ps (41,682 cells), `sco_lutpool` with 60 ps (27,397 cells), `sco_stats` with 2 ps (380,868 cells) | `make synth SYNTH_TOP=<unit>` |
 | layout of the 8-lane, 4-channel, 10-bit build, this RTL, with every port timed against the register clock from 200 to 580 ps after `clk_i` | 266,605 cells after synthesis with the units kept as modules, 52,933 flip-flops, 38 macros placed in columns with their halo; every net routed (463,493), 0 router DRC violations, every port with a minimum and a maximum delay. Setup +75.5 ps and hold +65.7 ps at the slow corner, setup +732.4 ps and hold +14.5 ps at the fast corner, met, with a hold repair margin of 40 ps, 60 ps of setup kept by every hold repair and about 137,000 hold buffers. The clock reaches the register clock pins 329.1 to 545.8 ps after `clk_i` at the slow corner and 186.9 to 308.5 ps at the fast corner, 13.1 ps before the ports' range (Known issues). The layout steps took 450 s on 6 threads, peak 5.0 GB; the run stopped at a full disk in its fill step and was resumed from the routed layout | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`), from a fresh build folder |
 | equivalence of the routed netlist of that build, unit by unit | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool`, `sco_coef` (1 to 10 s each, at most 0.4 GB) and `sco_stats` (1,476 s, 3.2 GB), and `sco_datapath`, `sco_core` and `sco_top` with the modules below them as boxes (1 s each). Before `sco_core` and `sco_top` are proved, 88 and 5 open box pins are connected as in the synthesized netlist, each shown unread by the routed modules that the net reaches. `sco_solver` proved in 731 s (2.4 GB), run beside the others. `sco_skew` had no answer at its budget of 1,800 s (1,789 s, 5,659 points open, 2.3 GB), so 16 of the 17 proofs pass | `make pnr` (`pnr-equivalence`) |
+| equivalence of the routed netlist of the same build with the parts of the statistics kept as modules | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool`, `sco_coef`, `sco_stats_slot` and its three copies `sco_stats_slot$1` to `$3`, `sco_stats_variation`, `sco_stats_flags` and `sco_stats_port` (1 to 14 s each, at most 0.4 GB), `sco_stats_lanes` (178, 145 and 114 s in three runs, 0.7 GB), `sco_solver` (1,322 s, 2.6 GB), and `sco_datapath`, `sco_stats`, `sco_core` and `sco_top` with the modules below them as boxes (2 to 6 s each, 88 and 6 open box pins connected again before `sco_core` and `sco_top`, each unread), 24 proofs in all. `sco_skew` was not run on this layout. On the synthesized netlist of this build the parts of the statistics and `sco_stats` proved in 1 to 10 s each, and `sco_stats_lanes` in 47 s (0.6 GB). Synthesis gave 274,094 cells and 53,104 flip-flops, 31 ps to spare on the estimate, and before buffering a worst slack of −264.1 ps (total −48,344 ps) against −170.4 ps (total −41,124 ps) with the statistics whole. The layout met setup and hold at both corners (+47.3 and +83.5 ps slow, +716.2 and +3.8 ps fast), and its clock reached the first register 198.75 ps after `clk_i` at the fast corner, 1.25 ps before the ports' range (Known issues). The gate-level test of this synthesized netlist passed 1488 checks, 0 failed | `make pnr-synth`, `make pnr-layout`, `make pnr-report`, `make pnr-gates`, `make pnr-equivalence` with every module but `sco_skew` in `PNR_EQ_ONLY` |
+| equivalence of the parts of the statistics and the solver on the synthesized netlist of a build that also kept `sco_solver_seq`, `sco_solver_exec`, `sco_solver_div`, `sco_solver_sqrt` and `sco_solver_mul` as modules | proved: `sco_stats_lanes` (742 s, 1.1 GB), the other parts of the statistics and `sco_stats` as a level (1 to 9 s each), `sco_solver_div` (4 s), `sco_solver_sqrt` (1 s), `sco_solver_mul` (6 s), `sco_solver_exec` with those three as boxes (34 s, 0.6 GB) and `sco_solver` with `sco_solver_seq` and `sco_solver_exec` as boxes (2 s). `sco_solver_seq` had no answer at its budget (1,787 s, 2.7 GB, five bits of the next microcode address open), so the solver stays one unit | `make pnr-equivalence PNR_EQ_NETLISTS=synthesized` with those modules added to `PNR_HIER_MODULES`, `PNR_EQ_UNITS` and `PNR_EQ_LEVELS` |
 | `sco_skew` of the reduced build before the square term, synthesized alone with its inner stages kept, as the flow of the second attempt did it | proved, 55,991 cells, 827 s and 1.7 GB on one thread with a budget of 2,400 s | the second attempt's `make pnr-units` (`PNR_UNITS=sco_skew PNR_THREADS=1 PNR_UNIT_BUDGET=2400`), run before the flow changed |
 | equivalence of the synthesized netlist of the reduced build before the square term, unit by unit | proved on one thread: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (4 to 20 s each, at most 0.3 GB); no answer for `sco_solver` (900 s budget) or `sco_skew` (1,490 s, 5,204 points open); `sco_stats` and the levels were not run on it | `make pnr-units` (its proofs, `pnr-equivalence` with `PNR_EQ_NETLISTS=synthesized`, on the netlist of `make pnr`) |
 | gate-level test: the synthesized netlist of that build from an unknown state, with the kit's cell models and the project's macro models, against the model's vectors of `top_identity` at 8 lanes | 1488 checks passed, 0 failed | `make pnr-gates` on the netlist of `make pnr` |
@@ -453,10 +455,11 @@ Misses, each listed with its best figure:
   `case4_gaussian_spurs` was not run again with the new schedule.
 - Equivalence of the routed `sco_skew`. The routed netlist
   is proved unit by unit: synthesis and layout keep every unit and the levels
-  `sco_datapath` and `sco_core` as modules with the ports of their RTL, each
-  unit is proved against its RTL, and each level with the modules below it
-  as black boxes (`doc/verification.rst`, "Layout and equivalence"). On the
-  layout of this RTL 16 of the 17 proofs pass, `sco_core` and `sco_solver`
+  `sco_datapath`, `sco_stats` and `sco_core` as modules with the ports of
+  their RTL, each unit is proved against its RTL, and each level with the
+  modules below it as black boxes (`doc/verification.rst`, "Layout and
+  equivalence"). On the layout of this RTL with the statistics kept whole,
+  16 of the 17 proofs pass, `sco_core` and `sco_solver`
   among them, and `sco_skew` had no answer at its budget of 1,800 s (5,659
   points open). The layout drops a module pin that nothing inside the
   module reads once a buffer is put on its net (two bits of the window index
@@ -467,6 +470,12 @@ Misses, each listed with its best figure:
   the unit synthesized alone, with which it was once proved in 827 s, was
   not tried on this RTL. On the layout of the version before, `sco_solver`
   and `sco_skew` had no answer either.
+- Equivalence time of the routed `sco_solver`. It proved in 731 s and 845 s
+  on layouts with the statistics kept whole, and in 1,322 s (2.6 GB) on the
+  layout with them split, where the solver's RTL and the budget are the
+  same. Splitting the solver does not help, because its sequencer
+  (`sco_solver_seq`) alone had no answer within the budget on the
+  synthesized netlist, with five bits of the next microcode address open.
 - Mutant table. Row M24, in the limiter's rounding, left the table when the
   limits were rewritten for the remainders, because its line is gone, so 29
   rows run. The draw script draws a unit only once; the new lines of the
