@@ -2214,10 +2214,13 @@ arrival at both corners and their hold buffers at the slow corner sit on the
 long paths from the APB into the shadow bank. After the clock tree is built, ``syn/pnr/port_hold.tcl`` repairs
 hold again with twice the stock buffer budget, and with 150 ps more hold
 uncertainty from ``clk`` to the ports' clock, which it takes back before the
-constraints are written. The placement estimate puts the output paths 50 to
-160 ps later at the fast corner than the extracted routing does, because each
-output port is driven over a long wire by a cell that the layout keeps as
-synthesized.
+constraints are written. While each output port was driven over a long wire
+by a cell that the layout kept as synthesized, the placement estimate put the
+output paths 50 to 160 ps later at the fast corner than the extracted routing
+did. Hold repair on the global routes comes after the flow's last repair of
+slew and load, and its buffers on the write data of the table macros each
+drive several macros far apart, so ``syn/pnr/route_repair.tcl`` repairs slew
+and load once more before detailed routing.
 
 The layout passes when all of the following hold:
 
@@ -2303,7 +2306,10 @@ keeps that hierarchy and adds no port, so buffers, the clock tree and hold
 cells stay on one side of every port, and it keeps every cell that drives a
 module's output port or the input of a module below it
 (``syn/pnr/keep_port_drivers.tcl``), so an output that the level above leaves
-unread keeps its logic. Each unit is proved against its RTL with every input
+unread keeps its logic. A driver whose net leaves the top through a port is
+always read and is not kept. The repair sizes it and buffers its net and the
+output port, because a kept driver over the long wire to its pin missed the
+slew limit. Each unit is proved against its RTL with every input
 free. Each level is then proved with the modules below it as black boxes,
 compared at their pins, and since every box has been proved equal to its RTL
 at those pins, the whole routed netlist is equal to the RTL.

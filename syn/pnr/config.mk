@@ -53,5 +53,6 @@ export NUM_CORES ?= 3
 # hooks
 export POST_FLOORPLAN_TCL    = $(SCO_ROOT)/syn/pnr/time_resets.tcl
 export POST_CTS_TCL          = $(SCO_ROOT)/syn/pnr/port_hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(SCO_ROOT)/syn/pnr/route_repair.tcl
 export PRE_DETAIL_ROUTE_TCL  = $(SCO_ROOT)/syn/pnr/pin_access.tcl
 export POST_FINAL_REPORT_TCL = $(SCO_ROOT)/syn/pnr/signoff.tcl

@@ -1,8 +1,8 @@
 # Output hold is repaired against 150 ps more clock uncertainty than the ports' own 50 ps, which is
 # taken back before the constraints are written. The placement estimate put the output paths 50 to
-# 160 ps later at the fast corner than the extracted routing, because the cell that drives each
-# output port is kept as synthesized (keep_port_drivers.tcl) and drives a long wire to its pin, and
-# because the estimated tree is about 40 ps longer than the routed one.
+# 160 ps later at the fast corner than the extracted routing, while the cell that drives each
+# output port was kept as synthesized and drove a long wire to its pin, and because the estimated
+# tree is about 40 ps longer than the routed one.
 set_clock_uncertainty -hold -from [get_clocks clk] -to [get_clocks clk_reg] 200
 
 # The stock repair stops at its buffer budget on this build, so this one gets twice that budget.
