@@ -2241,6 +2241,9 @@ The layout passes when all of the following hold:
    * - no negative setup or hold slack at the slow (WC) and fast (BC) corner,
        on extracted parasitics
      - the sign-off timing
+   * - no pin beyond the slew or capacitance limit of its library at the
+       slow (WC) and fast (BC) corner, on extracted parasitics
+     - the sign-off timing
    * - no unclocked register pin, untimed endpoint, port without a delay or
        combinational loop
      - the timer's constraint check on the routed layout

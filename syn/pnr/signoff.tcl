@@ -15,6 +15,35 @@ foreach corner $::env(CORNERS) {
 puts $report "setup_violations [sta::endpoint_violation_count max]"
 puts $report "hold_violations [sta::endpoint_violation_count min]"
 
+# Pins beyond the slew and capacitance limits of the libraries at each corner. Slack at a pin
+# beyond the tables is extrapolated, so each violation fails the layout.
+set limits [open $::env(REPORTS_DIR)/6_signoff_limits.rpt w]
+set counts {}
+set sums { max_slew_violations 0 max_capacitance_violations 0 }
+foreach corner $::env(CORNERS) {
+  foreach { key check } { max_slew_violations -max_slew max_capacitance_violations -max_capacitance } {
+    sta::redirect_string_begin
+    report_check_types $check -violators -corner $corner -no_line_splits
+    set text [sta::redirect_string_end]
+    puts $limits "corner $corner $check\n$text"
+    set count [regexp -all -line {\(VIOLATED\)\s*$} $text]
+    lappend counts $key $corner $count
+    dict incr sums $key $count
+  }
+}
+close $limits
+
+# The timer's own counts cover every corner at once. Where they exceed the sum of the corners, a
+# row of the reports above was not read, and the lines are written unread.
+set totals [list max_slew_violations [sta::max_slew_violation_count] \
+  max_capacitance_violations [sta::max_capacitance_violation_count]]
+foreach { key corner count } $counts {
+  if { [dict get $totals $key] > [dict get $sums $key] } {
+    set count unread
+  }
+  puts $report "$key $corner $count"
+}
+
 # Gaps in the constraints: unclocked register pins, ports without a delay, untimed endpoints,
 # loops. A gap leaves its paths out of the slack figures above, so each warning fails the layout.
 set gaps $::env(REPORTS_DIR)/6_signoff_gaps.rpt

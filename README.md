@@ -224,7 +224,7 @@ tools listed in `tools/README.rst`.
 | `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 and the unit runs on every build (several processor-hours and up to 8 GB a job, outside CI) |
 | `make model-targets` | the model's closed loop for targets 1 and 2 at W = 16, three plant seeds at (16, 12) and one at (8, 12) and (4, 12) (outside CI) |
 | `make synth` | synthesis of `sco_top`, or of `SYNTH_TOP`, at the slow corner, with the netlist's timing before buffering, its endpoints below zero and its worst paths in `build/synth/` (outside CI) |
-| `make pnr` | synthesis and layout of the 8-lane, 4-channel, 10-bit build of `sco_top` from `syn/pnr/config.mk` and `syn/constraints.sdc` at the slow and fast corners, with every unit kept as a module, the report check (timing, routing, port delays, macros and the clock tree's arrival against the ports' range), the equivalence check of the routed netlist unit by unit and level by level, a gate-level test against the model's vectors and the reset check from an unknown state (outside CI; see Known issues). `make pnr-units` runs the same equivalence checks on the synthesized netlist |
+| `make pnr` | synthesis and layout of the 8-lane, 4-channel, 10-bit build of `sco_top` from `syn/pnr/config.mk` and `syn/constraints.sdc` at the slow and fast corners, with every unit kept as a module, the report check (timing, slew and capacitance limits, routing, port delays, macros and the clock tree's arrival against the ports' range), the equivalence check of the routed netlist unit by unit and level by level, a gate-level test against the model's vectors and the reset check from an unknown state (outside CI; see Known issues). `make pnr-units` runs the same equivalence checks on the synthesized netlist |
 
 ## Measured results
 
