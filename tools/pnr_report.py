@@ -10,7 +10,8 @@ import sys
 
 SIGNOFF_KEYS = {
     "setup_worst_slack": 1, "setup_tns": 1, "hold_worst_slack": 1, "hold_tns": 1,
-    "setup_violations": 0, "hold_violations": 0, "signal_nets": 0, "unrouted_nets": 0,
+    "setup_violations": 0, "hold_violations": 0, "max_slew_violations": 1,
+    "max_capacitance_violations": 1, "signal_nets": 0, "unrouted_nets": 0,
     "constraint_warnings": 0, "drc_violations": 0, "antenna_violations": 0,
     "wiring_faults": 0,
 }
@@ -393,6 +394,22 @@ def timing(figures, corners):
     return failures
 
 
+def limits(figures, corners):
+    """Pins beyond the slew and capacitance limits of the libraries, where a slack would be read off
+    beyond the tables."""
+    failures = []
+    for corner in corners:
+        slews = int(figures[("max_slew_violations", corner)])
+        loads = int(figures[("max_capacitance_violations", corner)])
+        print(f"corner {corner}: {slews} pins over their slew limit, {loads} over their capacitance "
+              f"limit")
+        if slews:
+            failures.append(f"{slews} max slew violations at {corner} (6_signoff_limits.rpt)")
+        if loads:
+            failures.append(f"{loads} max capacitance violations at {corner} (6_signoff_limits.rpt)")
+    return failures
+
+
 def arrival_range(arrival, corners, constraints):
     failures = []
     register_earliest, register_latest = register_range(constraints)
@@ -521,6 +538,7 @@ def main():
     figures = read(signoff, reports / "6_signoff.rpt", corners)
     if figures is not None:
         failures.extend(read(timing, figures, corners) or [])
+        failures.extend(read(limits, figures, corners) or [])
         arrival = read(clock_arrival, figures, corners, reports / "6_signoff.rpt", args.arrival,
                        results)
         if arrival is not None:
