@@ -1,6 +1,6 @@
-# gatesyn tools/pnr_synth.tcl TOP NETLIST STAGES STAT, with the SCO_ variables that tools.mk sets
+# gatesyn tools/pnr_synth.tcl TOP NETLIST STAGES REPORTS, with the SCO_ variables that tools.mk sets
 
-lassign $argv top netlist stages stat
+lassign $argv top netlist stages reports
 
 foreach lib $::env(SCO_LIBS) {
   read_liberty $lib
@@ -31,4 +31,9 @@ read_sdc $::env(SCO_SDC)
 
 synthesize -stages $stages
 write_netlist $netlist
-report_cell_usage > $stat
+
+# timed as written, before the layout's buffers
+report_cell_usage > $reports/cells.txt
+report_results > $reports/results.txt
+report_checks -path_count 1000000 -slack_max 0 -format end > $reports/negative.txt
+report_checks -group_path_count 20 > $reports/paths.txt

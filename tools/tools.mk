@@ -64,8 +64,10 @@ pnr-synth: | build
 	SCO_LIBS="$(SYNTH_LIBS)" SCO_DEFINES="$(PNR_DEFINE_LIST)" SCO_FILES="$(SYN_FILES)" SCO_SDC=syn/constraints.sdc \
 	  SCO_DONT_USE="$(subst ',,$(SYNTH_DONT_USE))" SCO_THREADS=$(PNR_THREADS) SCO_KEEP_MODULES="$(PNR_HIER_MODULES)" \
 	  $(PNR_TIME) -o $(PNR_DIR)/synth/resources.txt gatesyn tools/pnr_synth.tcl sco_top $(PNR_DIR)/synth/sco_top.v \
-	  $(PNR_DIR)/synth/stages $(PNR_DIR)/synth/cells.txt > $(PNR_DIR)/synth/synth.log 2>&1; status=$$?; \
-	  grep -E "ERROR|FLOW-04[0-9]|PROOF-001" $(PNR_DIR)/synth/synth.log; cat $(PNR_DIR)/synth/resources.txt; exit $$status
+	  $(PNR_DIR)/synth/stages $(PNR_DIR)/synth > $(PNR_DIR)/synth/synth.log 2>&1; status=$$?; \
+	  grep -E "ERROR|FLOW-04[0-9]|PROOF-001" $(PNR_DIR)/synth/synth.log; cat $(PNR_DIR)/synth/resources.txt; \
+	  grep -E "^(worst|total)" $(PNR_DIR)/synth/results.txt || status=1; \
+	  echo "endpoints below zero before buffering: $$(grep -c '^Endpoint' $(PNR_DIR)/synth/negative.txt)"; exit $$status
 
 pnr-layout:
 	rm -rf $(PNR_FLOW) && mkdir -p $(PNR_RESULTS)
