@@ -27,6 +27,43 @@ def children(body, defined):
     return {match.group(1).strip() for match in INSTANCE.finditer(inner)} & defined
 
 
+def instance_of(found, path):
+    """The module of the instance that a path PARENT/INSTANCE/.. names, or None."""
+    module, *names = path.split("/")
+    for name in names:
+        if module not in found:
+            return None
+        body = found[module][found[module].find(";") + 1:]
+        kinds = [match.group(1).strip() for match in INSTANCE.finditer(body)
+                 if plain(match.group(2)) == name]
+        if len(kinds) != 1:
+            return None
+        module = kinds[0]
+    return module if module in found else None
+
+
+def variants(found, module):
+    """The module and the variants that synthesis wrote of it for other parameters or places
+    (module__hash, module$1)."""
+    return sorted(name for name in found if re.fullmatch(rf"{re.escape(module)}(__\w+|\$\w+)?", name))
+
+
+def retype(body, kinds, types):
+    """Writes each instance of a kind that types names with the module name given for it. Returns
+    the body and the instance names that were found."""
+    done = set()
+    for kind in kinds:
+        def rename(match):
+            name = plain(match.group(3))
+            if name not in types:
+                return match.group(0)
+            done.add(name)
+            return match.group(1) + types[name] + match.group(2) + match.group(3)
+        body = re.sub(rf"^(\s*){re.escape(kind)}(\s+)(\\\S+\s|[A-Za-z_][\w$\[\]\.]*)(?=\s*\()", rename, body,
+                      flags=re.M)
+    return body, done
+
+
 CONNECTION = re.compile(r"\.(\w+)\s*\(\s*(\{[^{}]*\}|[^(){}]*?)\s*\)", re.S)
 BOX_INSTANCE = r"^\s*{kind}\s+(\\\S+\s|[A-Za-z_][\w$\[\]\.]*)\s*\((.*?)\);"
 OUTPUT_PINS = {"Y", "Q", "QN", "H", "L", "CON", "SN"}
@@ -327,13 +364,6 @@ def unescape_modules(text):
     return text
 
 
-def variants(found, module):
-    """The module and the copies that synthesis wrote of it (name$1, name$2 ..) where its places came
-    out unlike. Every copy has the ports of the RTL module."""
-    pattern = re.compile(re.escape(module) + r"(\$\d+)?")
-    return sorted(name for name in found if pattern.fullmatch(name))
-
-
 def rename_instances(body, kinds, name):
     for kind in kinds:
         if kind != name:
@@ -344,42 +374,48 @@ def rename_instances(body, kinds, name):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("netlist", type=pathlib.Path)
-    parser.add_argument("--top", required=True)
-    parser.add_argument("--name", help="the name that the top is written under, its own by default")
+    parser.add_argument("--top", required=True, help="a module, or an instance as PARENT/INSTANCE")
+    parser.add_argument("--name", help="the name under which the top is written, its own by default")
     parser.add_argument("--box", action="append", default=[],
-                        help="a module written as a box, not copied, with each copy of it")
+                        help="a module written as a box, not copied, with each copy and variant of it")
+    parser.add_argument("--box-type", action="append", default=[],
+                        help="INSTANCE=MODULE: the module name under which a box instance is written")
     parser.add_argument("--restore-from", type=pathlib.Path,
                         help="a netlist of the same modules before layout, to connect open box outputs again")
     parser.add_argument("-o", "--output", required=True, type=pathlib.Path)
     args = parser.parse_args()
 
     found = modules(unescape_modules(args.netlist.read_text()))
-    if args.top not in found:
+    top = instance_of(found, args.top) if "/" in args.top else args.top
+    if top not in found:
         print(f"{args.netlist}: no module {args.top}", file=sys.stderr)
         return 1
-    copies = {box: variants(found, box) for box in args.box}
-    missing = [name for name in args.box if not copies[name]]
+    missing = [name for name in args.box if not variants(found, name)]
     if missing:
         print(f"{args.netlist}: no module {', '.join(missing)} to leave as a box", file=sys.stderr)
         return 1
-    box_kinds = {kind for kinds in copies.values() for kind in kinds}
+    boxes = {name: variants(found, name) for name in args.box}
+    box_modules = [module for name in args.box for module in boxes[name]]
+    types = dict(entry.partition("=")[::2] for entry in args.box_type)
 
     # modules below the top, depth first, stopping at every box
     defined = set(found)
     kept = []
-    pending = [args.top]
+    pending = [top]
     while pending:
         name = pending.pop()
-        if name in kept or name in box_kinds:
+        if name in kept or name in box_modules:
             continue
         kept.append(name)
         pending.extend(sorted(children(found[name], defined)))
+    if args.name and args.name != top and args.name in found and args.name in kept:
+        print(f"{args.netlist}: {args.top} holds a module {args.name} already", file=sys.stderr)
+        return 1
 
     boxes_seen = set()
     for name in kept:
-        seen = children(found[name], defined) & box_kinds
-        boxes_seen |= {box for box, kinds in copies.items() if seen & set(kinds)}
-    unused = sorted(set(args.box) - boxes_seen)
+        boxes_seen |= children(found[name], defined) & set(box_modules)
+    unused = sorted(name for name in args.box if not boxes_seen & set(boxes[name]))
     if unused:
         print(f"{args.top} holds no instance of {', '.join(unused)}", file=sys.stderr)
         return 1
@@ -391,13 +427,13 @@ def main():
     if args.restore_from and args.box:
         reference = modules(unescape_modules(args.restore_from.read_text()))
         readers = Readers(dict(found))
-        outputs = {kind: output_ports(found[kind]) for kind in box_kinds}
-        inputs = {kind: input_ports(found[kind]) for kind in box_kinds}
+        outputs = {box: output_ports(found[box]) for box in box_modules}
+        inputs = {box: input_ports(found[box]) for box in box_modules}
         for name in kept:
             if name not in reference:
                 continue
             found[name], restored = restore(found[name], reference[name], outputs)
-            found[name], reconnected = reconnect_inputs(found[name], reference[name], sorted(box_kinds), inputs)
+            found[name], reconnected = reconnect_inputs(found[name], reference[name], box_modules, inputs)
             opened = [(f"{pin} open, {net} connected to it", net, own) for pin, net, own in restored]
             opened += [(f"{pin} open, connected to {was}", net, False) for pin, net, was in reconnected]
             for line, net, own in opened:
@@ -405,16 +441,29 @@ def main():
                 refused += not quiet
                 notes.append(f"{'unread' if quiet else 'READ'} {name}: {line}; " + "; ".join(reasons or ["no reader"]))
 
-    # every copy of a box is proved against the RTL module on its own, so all are written as that box
+    # box instances that types names take the names that the reference gives them, after the nets
+    # are restored from a netlist that has the names of synthesis, and every other copy of a box is
+    # written as the box, because each copy is proved against the RTL module on its own
+    retyped = set()
     for name in kept:
-        for box, kinds in copies.items():
+        found[name], done = retype(found[name], box_modules, types)
+        retyped |= done
+        for box, kinds in boxes.items():
             found[name] = rename_instances(found[name], kinds, box)
-    if args.name and args.name != args.top:
-        found[args.top] = re.sub(rf"^module\s+{re.escape(args.top)}(?=\s*[(;])", f"module {args.name}",
-                                 found[args.top], count=1, flags=re.M)
+    unknown = sorted(set(types) - retyped)
+    if unknown:
+        print(f"{args.top} holds no box instance {', '.join(unknown)}", file=sys.stderr)
+        return 1
+    if args.name and args.name != top:
+        found[top] = re.sub(rf"^module\s+{re.escape(top)}(?=\s*[(;])", f"module {args.name}", found[top], count=1,
+                            flags=re.M)
+
     args.output.write_text("".join(found[name] for name in reversed(kept)))
-    print(f"{args.top}: {len(kept)} modules, {len(args.box)} boxes, {len(notes)} open nets connected again, "
-          f"{refused} of them read")
+    written = f" ({top})" if top != args.top else ""
+    if args.name and args.name != top:
+        written = f" ({top}, written as {args.name})"
+    print(f"{args.top}{written}: {len(kept)} modules, {len(box_modules)} boxes, {len(notes)} open nets connected "
+          f"again, {refused} of them read")
     for line in notes:
         print(f"  {line}")
     return 1 if refused else 0
