@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Proves each unit of a hierarchical netlist against its RTL, and each level above them with its
-units as black boxes; exits 1 unless every proof ends with exit 0."""
+"""Proves each unit of a hierarchical netlist against its RTL, each kept instance of a module with
+parameters against the RTL of that module with the instance's parameters, and each level above them
+with its units as black boxes; exits 1 unless every proof ends with exit 0."""
 import argparse
 import json
 import os
@@ -35,7 +36,7 @@ def link_tree(source, target):
                 shutil.copy2(path, destination)
 
 
-def reference(module, boxes, args, folder):
+def reference(module, boxes, args, folder, parameters=()):
     folder.mkdir(parents=True, exist_ok=True)
     command = ["gatesyn", "ref", "--top", module, "--findings", str(folder / "findings.txt"),
                "-o", str(folder / "ref.v"), "+incdir+rtl"]
@@ -43,6 +44,8 @@ def reference(module, boxes, args, folder):
         command += ["--lib", lib]
     for box in boxes:
         command += ["--blackbox", box]
+    for name, value in parameters:
+        command += ["-G", f"{name}={value}"]
     command += [f"+define+{define}" for define in args.define] + args.files
     status = run(command, folder / "ref.log")
     boxes_file = folder / "ref.v.boxes"
@@ -58,17 +61,53 @@ def copies(module, names):
     return sorted(name for name in names if pattern.fullmatch(name)) or [module]
 
 
-def prove(module, copy, boxes, netlist, source, args, ref_folder):
-    folder = args.out / netlist / copy.replace("$", "_")
+def box_types(folder, boxes):
+    """Each box instance of a reference whose module has parameters, with the name that the
+    reference gives that set of parameters (module__hash)."""
+    text = (folder / "ref.v").read_text(errors="replace")
+    types = {}
+    for box in boxes:
+        for kind, name in re.findall(rf"^\s*({re.escape(box)}__\w+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", text, re.M):
+            types[name.lstrip("\\")] = kind
+    return types
+
+
+def instance_parameters(path, module, args, folder):
+    """The parameters of an instance PARENT/INSTANCE as the RTL of its parent elaborates them, read
+    from a reference of the parent with the module as a box. Returns the list of (name, value) pairs,
+    or None where the instance is not found."""
+    parent, _, instance = path.partition("/")
+    if "/" in instance or reference(parent, [module], args, folder):
+        return None
+    kind = box_types(folder, [module]).get(instance)
+    if kind is None:
+        plain = re.search(rf"^\s*{re.escape(module)}\s+{re.escape(instance)}\s*\(",
+                          (folder / "ref.v").read_text(errors="replace"), re.M)
+        return [] if plain else None
+    # the reference names each set of values in a comment of its boxes file
+    for line in (folder / "ref.v.boxes").read_text(errors="replace").splitlines():
+        if line.startswith(f"// {kind}:"):
+            return re.findall(r"\.(\w+)\(([^()]*)\)", line)
+    return None
+
+
+def prove(proof, copy, netlist, source, args, ref_folder):
+    name, module, boxes = proof
+    folder = args.out / netlist / copy.replace("/", ".").replace("$", "_")
     shutil.rmtree(folder, ignore_errors=True)
     inputs = folder / "in"
     inputs.mkdir(parents=True)
-    for name in ("ref.v", "ref.v.boxes", "findings.txt"):
-        shutil.copy2(ref_folder / name, inputs / name)
+    for file in ("ref.v", "ref.v.boxes", "findings.txt"):
+        shutil.copy2(ref_folder / file, inputs / file)
 
-    cut = [sys.executable, str(CUT), str(source), "--top", copy, "--name", module, "-o", str(inputs / "netlist.v")]
+    # a copy or an instance is cut from the module that synthesis wrote for it, under the name of its RTL
+    cut = [sys.executable, str(CUT), str(source), "--top", copy, "-o", str(inputs / "netlist.v")]
+    if copy != module:
+        cut += ["--name", module]
     for box in boxes:
         cut += ["--box", box]
+    for instance, kind in box_types(ref_folder, boxes).items():
+        cut += ["--box-type", f"{instance}={kind}"]
     if boxes and args.before and args.before != source:
         cut += ["--restore-from", str(args.before)]
     if run(cut, folder / "cut.log"):
@@ -151,6 +190,7 @@ def main():
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--netlist", action="append", required=True, help="NAME=FILE")
     parser.add_argument("--unit", action="append", default=[])
+    parser.add_argument("--instance", action="append", default=[], help="PARENT/INSTANCE=MODULE")
     parser.add_argument("--level", action="append", default=[], help="MODULE=BOX,BOX..")
     parser.add_argument("--only", default="", help="modules to prove, all if empty")
     parser.add_argument("--last", default="", help="modules proved after all others, in this order")
@@ -168,16 +208,20 @@ def main():
     args.hints = args.hints.resolve() if args.hints else None
     args.before = args.before.resolve() if args.before else None
 
-    plan = [(unit, []) for unit in args.unit]
+    # each proof as its name, the module of the RTL and the modules left as boxes
+    plan = [(unit, unit, []) for unit in args.unit]
+    for instance in args.instance:
+        path, _, module = instance.partition("=")
+        plan.append((path, module, []))
     for level in args.level:
         module, _, boxes = level.partition("=")
-        plan.append((module, [box for box in boxes.split(",") if box]))
+        plan.append((module, module, [box for box in boxes.split(",") if box]))
     # the largest proofs last, so that a long one holds up no other
     last = args.last.split()
     plan = [entry for entry in plan if entry[0] not in last] + \
         [entry for name in last for entry in plan if entry[0] == name]
     only = set(args.only.split())
-    unknown = sorted(only - {module for module, _ in plan})
+    unknown = sorted(only - {entry[0] for entry in plan})
     if only:
         plan = [entry for entry in plan if entry[0] in only]
     netlists = []
@@ -192,26 +236,34 @@ def main():
     failed = 0
     summary = []
     for module in unknown:
-        summary.append(f"FAIL equivalence {module}: neither a unit nor a level")
+        summary.append(f"FAIL equivalence {module}: neither a unit, an instance nor a level")
         print(summary[-1], flush=True)
         failed += 1
     if not plan:
         summary.append("FAIL equivalence: no module to prove")
         print(summary[-1], flush=True)
         failed += 1
-    for module, boxes in plan:
-        ref_folder = args.out / "ref" / module
+    for proof in plan:
+        module, rtl, boxes = proof
+        ref_folder = args.out / "ref" / module.replace("/", ".")
         shutil.rmtree(ref_folder, ignore_errors=True)
-        if reference(module, boxes, args, ref_folder):
+        parameters = []
+        if module != rtl:
+            parameters = instance_parameters(module, rtl, args, ref_folder / "parent")
+        if parameters is None or reference(rtl, boxes, args, ref_folder, parameters):
+            reason = "no parameters of the instance" if parameters is None else "no reference"
             for name, _ in netlists:
-                summary.append(f"FAIL equivalence {name} {module}: no reference")
+                summary.append(f"FAIL equivalence {name} {module}: {reason}")
             failed += len(netlists)
             print(summary[-1], flush=True)
             continue
         for name, source in netlists:
-            for copy in copies(module, modules[name]):
-                status, detail = prove(module, copy, boxes, name, source, args, ref_folder)
-                boxed = f" ({len(boxes)} units as boxes)" if boxes else ""
+            targets = copies(module, modules[name]) if module == rtl else [module]
+            for copy in targets:
+                status, detail = prove(proof, copy, name, source, args, ref_folder)
+                boxed = f" ({len(boxes)} {'module as a box' if len(boxes) == 1 else 'units as boxes'})" if boxes else ""
+                if module != rtl:
+                    boxed = f" ({rtl} #(" + ", ".join(f".{key}({value})" for key, value in parameters) + "))"
                 if status == 0:
                     line = f"PASS equivalence {name} {copy}{boxed}: {detail}"
                 else:

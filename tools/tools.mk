@@ -102,9 +102,10 @@ pnr-report:
 	  --lef $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef | tee $(PNR_DIR)/signoff.txt; \
 	  exit $${PIPESTATUS[0]}
 
-# equivalence unit by unit: each unit against its RTL, then sco_datapath, sco_stats, sco_core and
-# sco_top with the units below them as black boxes. Only exit 0 passes, and every proof runs after a
-# failed one.
+# equivalence unit by unit: each unit against its RTL, each pass of sco_skew against the RTL of
+# sco_skew_pass with the parameters of its instance, then sco_skew, sco_datapath, sco_stats, sco_core
+# and sco_top with the modules below them as black boxes. Only exit 0 passes, and every proof runs
+# after a failed one.
 PNR_EQ = $(PNR_DIR)/eq
 PNR_EQ_BUDGET ?= 1800
 PNR_EQ_MEMORY ?= 7
@@ -114,19 +115,22 @@ PNR_EQ_SOURCE_synthesized = $(PNR_DIR)/synth/sco_top.v
 PNR_EQ_SOURCE_routed = $(PNR_RESULTS)/6_final.v
 PNR_EQ_UNITS = sco_rst_sync sco_egress sco_ogain sco_ingress sco_period sco_tloop sco_regs sco_health \
   sco_hist sco_lutpool sco_coef sco_solver sco_stats_lanes sco_stats_slot sco_stats_variation sco_stats_flags \
-  sco_stats_port sco_skew
-PNR_EQ_LEVELS = sco_datapath=sco_ingress,sco_lutpool,sco_ogain,sco_skew,sco_egress \
+  sco_stats_port
+PNR_EQ_INSTANCES = sco_skew/u_first=sco_skew_pass sco_skew/u_second=sco_skew_pass
+PNR_EQ_LEVELS = sco_skew=sco_skew_pass \
+  sco_datapath=sco_ingress,sco_lutpool,sco_ogain,sco_skew,sco_egress \
   sco_stats=sco_stats_lanes,sco_stats_slot,sco_stats_variation,sco_stats_flags,sco_stats_port \
   sco_core=sco_datapath,sco_period,sco_stats,sco_hist,sco_solver,sco_coef,sco_tloop,sco_health \
   sco_top=sco_rst_sync,sco_core,sco_regs
-PNR_EQ_LAST = sco_solver sco_stats_lanes sco_skew
-PNR_HIER_MODULES = $(PNR_EQ_UNITS) sco_stats sco_datapath sco_core
+PNR_EQ_LAST = sco_solver sco_stats_lanes sco_skew/u_first sco_skew/u_second
+PNR_HIER_MODULES = $(PNR_EQ_UNITS) sco_skew_pass sco_skew sco_stats sco_datapath sco_core
 
 pnr-equivalence:
 	mkdir -p $(PNR_EQ)
 	$(PNR_TIME) -o $(PNR_EQ)/resources_$(subst $(eval) ,_,$(PNR_EQ_NETLISTS)).txt python3 tools/pnr_equivalence.py --out $(PNR_EQ) \
 	  $(foreach netlist,$(PNR_EQ_NETLISTS),--netlist $(netlist)=$(PNR_EQ_SOURCE_$(netlist))) \
-	  $(addprefix --unit ,$(PNR_EQ_UNITS)) $(addprefix --level ,$(PNR_EQ_LEVELS)) --only "$(PNR_EQ_ONLY)" --last "$(PNR_EQ_LAST)" \
+	  $(addprefix --unit ,$(PNR_EQ_UNITS)) $(addprefix --instance ,$(PNR_EQ_INSTANCES)) \
+	  $(addprefix --level ,$(PNR_EQ_LEVELS)) --only "$(PNR_EQ_ONLY)" --last "$(PNR_EQ_LAST)" \
 	  --before $(PNR_EQ_SOURCE_synthesized) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --define ,$(PNR_DEFINE_LIST)) \
 	  --budget $(PNR_EQ_BUDGET) --memory $(PNR_EQ_MEMORY) --threads $(PNR_THREADS) $(SYN_FILES)
