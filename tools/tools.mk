@@ -46,12 +46,8 @@ PNR_THREADS ?= 3
 PNR_HALO = $(shell sed -n "s/^export MACRO_PLACE_HALO *= *//p" syn/pnr/config.mk)
 PNR_FLOW = $(CURDIR)/$(PNR_DIR)/flow
 PNR_RESULTS = $(PNR_FLOW)/results/asap7/sco_top_$(PNR_TAG)/base
-# The tree builder's skew is bounded (ps). Unbounded, it spends skew on timing and brought the
-# earliest fast-corner clock pin 13 ps before the ports' range.
-PNR_CLOCK_SKEW ?= 100
 PNR_FLOW_MAKE = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
   WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) \
-  CTS_ARGS="-sink_clustering_enable -repair_clock_nets -max_skew $(PNR_CLOCK_SKEW)" \
   PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl \
   SCO_ROOT=$(CURDIR) SCO_NETLIST=$(CURDIR)/$(PNR_DIR)/synth/sco_top.v SCO_BUILD_TAG=$(PNR_TAG) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
