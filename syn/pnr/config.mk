@@ -50,6 +50,11 @@ export SETUP_SLACK_MARGIN = 60
 
 export NUM_CORES ?= 3
 
+# Earliest clock arrival in ps that the placement estimate may show after the tree, at either
+# corner (syn/pnr/early_sinks.tcl). It lies 50 ps above the ports' 200 ps, because routing put the
+# early macro clock pins 22 to 28 ps earlier than that estimate.
+export CLOCK_ARRIVAL_FLOOR = 250
+
 # hooks
 export POST_FLOORPLAN_TCL    = $(SCO_ROOT)/syn/pnr/time_resets.tcl
 export POST_CTS_TCL          = $(SCO_ROOT)/syn/pnr/port_hold.tcl
