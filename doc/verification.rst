@@ -2178,7 +2178,7 @@ Layout and equivalence
 
 ``make pnr`` lays out the 8-lane, 4-channel, 10-bit build of ``sco_top``
 whole, from ``syn/pnr/config.mk`` and ``syn/constraints.sdc``. It is the
-smallest build that the RTL takes, and it still synthesizes to about 240,000
+smallest build that the RTL takes, and it still synthesizes to about 274,000
 cells, so the shipped build is only synthesized and timed (``make synth``).
 
 The 10 table macros and 28 register-file macros are placed before the
@@ -2222,6 +2222,20 @@ slew and load, and its buffers on the write data of the table macros each
 drive several macros far apart, so ``syn/pnr/route_repair.tcl`` repairs slew
 and load once more before detailed routing.
 
+The tree builder gives the clock pins of some scratch register files in
+``u_solver`` an arrival up to 90 ps earlier than the flip-flops at the fast
+corner, which left them below the ports' range. Before the hold repair of
+``syn/pnr/port_hold.tcl``, ``syn/pnr/early_sinks.tcl`` therefore puts buffer
+stages in front of every register clock pin that the placement estimate shows
+earlier than ``CLOCK_ARRIVAL_FLOOR`` (250 ps) at either corner, and marks them
+so that later repairs keep them. A stage goes in front of the tree cell that
+drives the early pins where that cell drives no other pin, so the slew at the
+pins is unchanged. The floor is 50 ps above the ports' earliest arrival
+because routing put those pins 22 to 28 ps earlier than the estimate. A bound
+on the tree's skew was tried instead and dropped: it balances the tree, and
+the balanced tree reached its latest pin at the slow corner 553 to 620 ps
+after ``clk_i`` (bounds of 0 to 170 ps), near or past the ports' 580 ps.
+
 The layout passes when all of the following hold:
 
 .. list-table::
@@ -2261,9 +2275,10 @@ The layout passes when all of the following hold:
      - the final constraints
    * - every macro of the netlist placed, no two closer than the halo
      - the final placement
-   * - every unit of the routed netlist proved equal to its RTL, and
-       ``sco_datapath``, ``sco_stats``, ``sco_core`` and ``sco_top`` proved
-       equal to theirs with the units below them as black boxes
+   * - every unit and skew pass of the routed netlist proved equal to its
+       RTL, and ``sco_skew``, ``sco_datapath``, ``sco_stats``, ``sco_core``
+       and ``sco_top`` proved equal to theirs with the modules below them as
+       black boxes
      - the equivalence checker (exit status 0 only, with every point of
        both designs compared)
    * - the synthesized netlist passes ``top_identity``, and the synthesized
@@ -2298,13 +2313,14 @@ path through one of them is 35.3 ps at the fast corner.
 
 The equivalence check is taken unit by unit, because the routed netlist of
 the reduced build is too large to prove in one piece. Synthesis keeps the
-units (``sco_ingress``, ``sco_lutpool``, ``sco_ogain``, ``sco_skew``,
-``sco_egress``, ``sco_period``, ``sco_hist``, ``sco_solver``, ``sco_coef``,
-``sco_tloop``, ``sco_health``, ``sco_regs``, ``sco_rst_sync``, and the parts of
-the statistics ``sco_stats_lanes``, ``sco_stats_slot``,
-``sco_stats_variation``, ``sco_stats_flags`` and ``sco_stats_port``) and the
-levels ``sco_datapath``, ``sco_stats`` and ``sco_core`` as modules with the
-ports of their RTL, and no logic crosses a module port. The layout
+units (``sco_ingress``, ``sco_lutpool``, ``sco_ogain``, ``sco_egress``,
+``sco_period``, ``sco_hist``, ``sco_solver``, ``sco_coef``, ``sco_tloop``,
+``sco_health``, ``sco_regs``, ``sco_rst_sync``, the two passes of the skew
+unit, ``u_first`` and ``u_second`` of ``sco_skew_pass``, and the parts of the
+statistics ``sco_stats_lanes``, ``sco_stats_slot``, ``sco_stats_variation``,
+``sco_stats_flags`` and ``sco_stats_port``) and the levels ``sco_skew``,
+``sco_datapath``, ``sco_stats`` and ``sco_core`` as modules with the ports of
+their RTL, and no logic crosses a module port. The layout
 keeps that hierarchy and adds no port, so buffers, the clock tree and hold
 cells stay on one side of every port, and it keeps every cell that drives a
 module's output port or the input of a module below it
@@ -2322,12 +2338,17 @@ every point of both designs has a partner and is compared. A point of one
 design with no partner in the other (a free variable or a compare point), an
 open, broken or skipped compare point, a pin or cell that the checker lets
 off, or a dropped instance fails the proof, because the logic behind such a
-point is compared with nothing. No such point was found in the 25 proofs
-that passed on the layout of this RTL (the eleven small units on the
-synthesized netlist, and the same units and the three levels on the routed
-netlist), nor in the routed ``sco_solver``, which had no answer within its
-budget. A flip-flop or gate that drives nothing is dropped by the checker
-without a count, and it cannot change any compared point.
+point is compared with nothing. No such point was found in the proofs that
+passed on the layout of this RTL. A flip-flop or gate that drives nothing is
+dropped by the checker without a count, and it cannot change any compared
+point.
+
+The two skew passes are one module with two sets of parameters. Each is
+proved as an instance against the RTL of ``sco_skew_pass`` with the
+parameters that ``sco_skew`` gives it, and ``sco_skew`` is a level with both
+passes as black boxes. Synthesis writes a module with parameters once for
+each set of values, under a name with a hash of them, and the box instances
+of the level take the names that the reference gives the same sets.
 
 Synthesis builds every instance of a kept module where it stands, and writes
 a copy of the module under a numbered name where two instances come out
@@ -2343,6 +2364,18 @@ and multiplies its samples, differences and second differences, and rounds
 each product at a shift that is an input. The solver stays one unit. Its sequencer
 (``sco_solver_seq``) alone was not proved within the budget, with five bits of
 the next microcode address open, while the whole solver proves within it.
+
+Neither skew pass is proved within the budget (README, "Known issues"). The
+open points begin in the fill of excluded samples, where every lane sums
+neighbours times the constant weights 205, −102, 29 and −4 over two
+registered stages (``partial_q``, then the filled sample in ``current_q``),
+and every register behind the filled sample stays open with it. Synthesis
+writes those constant products as adder trees of another shape. With the fill
+taken out of a scratch copy of the RTL, the first pass proved in 8.4 s.
+Pairing the registers one to one is refused, because synthesis drops register
+bits that nothing observes (140 in the first pass and 220 in the second), and
+a sequential check by Yosys and ABC (``dsec``) from a zero start had no answer
+within 1,800 s either.
 
 The written netlist of the layout can leave a module pin open where no cell
 inside the module reads it. Buffering during placement, clock tree synthesis
