@@ -60,12 +60,12 @@ band noise and the 8-way and 4-way builds were run only part of the way
 thirtieth left the table with its line, see Known issues).
 
 The reduced layout of this RTL meets setup and hold at both corners with
-every port timed against the register clock, and its gate-level test and
-reset check pass. Listed as misses, each with its best figure (Known
-issues): target 2 on broadband traffic; the layout's clock tree, which
-reaches its earliest clock pin at the fast corner 13.1 ps before the range
-that the ports are timed for; and the equivalence of the routed `sco_skew`,
-which has no answer. No known
+every port timed against the register clock, its clock tree lies within the
+range that the ports are timed for, no pin misses its slew or capacitance
+limit, and its gate-level test and reset checks pass. Listed as misses, each
+with its best figure (Known issues): target 2 on broadband traffic, and the
+equivalence of the two routed skew passes, which has no answer within its
+budget, so `make pnr` fails on those two proofs. No known
 issue loses, duplicates or misplaces a sample or frame, and none hangs the
 block. The calibration's stated limits under particular traffic are listed
 with the spur levels they leave.
@@ -224,7 +224,7 @@ tools listed in `tools/README.rst`.
 | `make test-long` | the tests marked long: the target runs at W = 16 and W = 18 and the unit runs on every build (several processor-hours and up to 8 GB a job, outside CI) |
 | `make model-targets` | the model's closed loop for targets 1 and 2 at W = 16, three plant seeds at (16, 12) and one at (8, 12) and (4, 12) (outside CI) |
 | `make synth` | synthesis of `sco_top`, or of `SYNTH_TOP`, at the slow corner, with the netlist's timing before buffering, its endpoints below zero and its worst paths in `build/synth/` (outside CI) |
-| `make pnr` | synthesis and layout of the 8-lane, 4-channel, 10-bit build of `sco_top` from `syn/pnr/config.mk` and `syn/constraints.sdc` at the slow and fast corners, with every unit kept as a module, the report check (timing, slew and capacitance limits, routing, port delays, macros and the clock tree's arrival against the ports' range), the equivalence check of the routed netlist unit by unit and level by level, a gate-level test against the model's vectors and the reset check from an unknown state (outside CI; see Known issues). `make pnr-units` runs the same equivalence checks on the synthesized netlist |
+| `make pnr` | synthesis and layout of the 8-lane, 4-channel, 10-bit build of `sco_top` from `syn/pnr/config.mk` and `syn/constraints.sdc` at the slow and fast corners, with every unit, the two skew passes and the parts of the statistics kept as modules, the report check (timing, slew and capacitance limits, routing, design rules, antennas and wiring of the final layout, port delays, constraints, macros and the clock tree's arrival against the ports' range), the equivalence check of the routed netlist unit by unit and level by level, a gate-level test against the model's vectors and the reset check from an unknown state, every check made after a failed one (outside CI; it fails on the equivalence of the two skew passes, see Known issues). `make pnr-units` runs the same equivalence checks on the synthesized netlist |
 
 ## Measured results
 
@@ -280,21 +280,20 @@ runs).
 | the statistics' read port grants a software read that has waited 4093 cycles before any hardware reader | proved, k-induction depth 6, base case 6 cycles, `sco_stats_port` with every request free; the same property runs as an assertion in every testbench that holds the statistics | `make formal` |
 | `sco_skew` with fill sums of W + 10 bits equal to a copy of its own sources with W + 12 bits, written at run time | proved at (16, 12) by Yosys's `equiv_make`, `equiv_simple -seq 2` and `equiv_induct -seq 2`: 183,720 paired bits, 1,088 of them (the fill outputs) by `equiv_simple` and the rest by merging the logic both share, 396 s and 1.4 GB beside two simulation jobs; with the word one bit narrower the same script at L = 8, M = 4 proved none of the 272 fill outputs by `equiv_simple` | `make skew-equivalence` |
 | ownership of the shadow bank, spare set and histogram RAMs while adaptation runs, each software request cleared exactly once, every APB access within its wait states | proved, k-induction depth 8, base case 8 cycles, `sco_regs` at L = 8, M = 4, N = 4 with every input free; every proved property also runs as a concurrent assertion in the testbenches | `make formal` |
-| synthesis of `sco_top`, (16, 12) | worst slack +2 ps on the estimate (met), 867,893 cells, 166,279 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 264,225 µm², 356 processor-seconds and 3.1 GB on 3 threads. Before buffering, 1832 endpoints below zero, worst −430.4 ps (total −183,297 ps), with the ports timed against the clocks of `doc/interface.rst` ("Port timing") | `make synth` |
+| synthesis of `sco_top`, (16, 12) | met with 70 ps to spare on the estimate, 867,616 cells, 166,278 of them flip-flops, 34 `fakeram7_2048x39` (tables) and 64 `fakeregfile_128x64` (48 histogram, 16 solver scratch), 264,230 µm², 93 s wall. Before buffering, 1615 endpoints below zero, worst −366.1 ps (total −132,993 ps), with the ports timed against the clocks of `doc/interface.rst` ("Port timing") | `make synth` from a clean clone at commit `3cdf842` |
 | synthesis of units alone | `sco_coef` met with 6 ps to spare (60,463 cells, with the remainders of the limits), `sco_health` met with 49 ps to spare (19,969 cells), `sco_solver` with 46 ps (41,682 cells), `sco_lutpool` with 60 ps (27,397 cells), `sco_stats` with 2 ps (380,868 cells) | `make synth SYNTH_TOP=<unit>` |
-| layout of the 8-lane, 4-channel, 10-bit build, this RTL, with every port timed against the register clock from 200 to 580 ps after `clk_i` | 266,605 cells after synthesis with the units kept as modules, 52,933 flip-flops, 38 macros placed in columns with their halo; every net routed (463,493), 0 router DRC violations, every port with a minimum and a maximum delay. Setup +75.5 ps and hold +65.7 ps at the slow corner, setup +732.4 ps and hold +14.5 ps at the fast corner, met, with a hold repair margin of 40 ps, 60 ps of setup kept by every hold repair and about 137,000 hold buffers. The clock reaches the register clock pins 329.1 to 545.8 ps after `clk_i` at the slow corner and 186.9 to 308.5 ps at the fast corner, 13.1 ps before the ports' range (Known issues). The layout steps took 450 s on 6 threads, peak 5.0 GB; the run stopped at a full disk in its fill step and was resumed from the routed layout | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`), from a fresh build folder |
-| equivalence of the routed netlist of that build, unit by unit | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool`, `sco_coef` (1 to 10 s each, at most 0.4 GB) and `sco_stats` (1,476 s, 3.2 GB), and `sco_datapath`, `sco_core` and `sco_top` with the modules below them as boxes (1 s each). Before `sco_core` and `sco_top` are proved, 88 and 5 open box pins are connected as in the synthesized netlist, each shown unread by the routed modules that the net reaches. `sco_solver` proved in 731 s (2.4 GB), run beside the others. `sco_skew` had no answer at its budget of 1,800 s (1,789 s, 5,659 points open, 2.3 GB), so 16 of the 17 proofs pass | `make pnr` (`pnr-equivalence`) |
-| equivalence of the routed netlist of the same build with the parts of the statistics kept as modules | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool`, `sco_coef`, `sco_stats_slot` and its three copies `sco_stats_slot$1` to `$3`, `sco_stats_variation`, `sco_stats_flags` and `sco_stats_port` (1 to 14 s each, at most 0.4 GB), `sco_stats_lanes` (178, 145 and 114 s in three runs, 0.7 GB), `sco_solver` (1,322 s, 2.6 GB), and `sco_datapath`, `sco_stats`, `sco_core` and `sco_top` with the modules below them as boxes (2 to 6 s each, 88 and 6 open box pins connected again before `sco_core` and `sco_top`, each unread), 24 proofs in all. `sco_skew` was not run on this layout. On the synthesized netlist of this build the parts of the statistics and `sco_stats` proved in 1 to 10 s each, and `sco_stats_lanes` in 47 s (0.6 GB). Synthesis gave 274,094 cells and 53,104 flip-flops, 31 ps to spare on the estimate, and before buffering a worst slack of −264.1 ps (total −48,344 ps) against −170.4 ps (total −41,124 ps) with the statistics whole. The layout met setup and hold at both corners (+47.3 and +83.5 ps slow, +716.2 and +3.8 ps fast), and its clock reached the first register 198.75 ps after `clk_i` at the fast corner, 1.25 ps before the ports' range (Known issues). The gate-level test of this synthesized netlist passed 1488 checks, 0 failed | `make pnr-synth`, `make pnr-layout`, `make pnr-report`, `make pnr-gates`, `make pnr-equivalence` with every module but `sco_skew` in `PNR_EQ_ONLY` |
+| layout of the 8-lane, 4-channel, 10-bit build, this RTL, with every port timed against the register clock from 200 to 580 ps after `clk_i` | 273,691 cells after synthesis with the units, the two skew passes and the parts of the statistics kept as modules, 53,360 flip-flops, 38 macros placed in columns with their halo; every net routed (477,373 signal nets), 0 router DRC violations, and on the final layout 0 design rule markers, 0 antenna violations and 0 wiring faults; every port with a minimum and a maximum delay. Setup +32.4 ps and hold +76.6 ps at the slow corner, setup +731.1 ps and hold +7.0 ps at the fast corner, met, and no pin beyond its slew or capacitance limit at either corner. The clock reaches the register clock pins 373.2 to 553.4 ps after `clk_i` at the slow corner and 218.8 to 319.5 ps at the fast corner, within the ports' range. The layout steps took 637 s on 3 threads, peak 4.7 GB | `make pnr` (`pnr-synth`, `pnr-layout`, `pnr-report`) from a clean clone at commit `3cdf842`, the last change to the RTL, the layout scripts or the tools; no layout was run after it |
+| equivalence of the routed netlist of that build, unit by unit | proved: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool`, `sco_coef`, `sco_stats_slot` and its copies `sco_stats_slot$1` to `$3`, `sco_stats_variation`, `sco_stats_flags` and `sco_stats_port` (0 to 9 s each, at most 0.4 GB), `sco_solver` (657 s, 2.6 GB) and `sco_stats_lanes` (76 s, 0.6 GB), and the levels `sco_skew`, `sco_datapath`, `sco_stats`, `sco_core` and `sco_top` with the modules below them as boxes (1 to 3 s each; 84 and 1 open box pins connected again before `sco_core` and `sco_top`, each unread). No answer within the budget of 1,800 s for the two skew passes: `u_first` at 1,792 s with 391 points open (2.9 GB) and `u_second` at 1,794 s with 2,486 points open (3.6 GB), so 25 of the 27 proofs pass (Known issues). All proofs took 4,438 s, and `make pnr` 5,200 s in all | `make pnr` (`pnr-equivalence`) from a clean clone at commit `3cdf842` |
 | equivalence of the parts of the statistics and the solver on the synthesized netlist of a build that also kept `sco_solver_seq`, `sco_solver_exec`, `sco_solver_div`, `sco_solver_sqrt` and `sco_solver_mul` as modules | proved: `sco_stats_lanes` (742 s, 1.1 GB), the other parts of the statistics and `sco_stats` as a level (1 to 9 s each), `sco_solver_div` (4 s), `sco_solver_sqrt` (1 s), `sco_solver_mul` (6 s), `sco_solver_exec` with those three as boxes (34 s, 0.6 GB) and `sco_solver` with `sco_solver_seq` and `sco_solver_exec` as boxes (2 s). `sco_solver_seq` had no answer at its budget (1,787 s, 2.7 GB, five bits of the next microcode address open), so the solver stays one unit | `make pnr-equivalence PNR_EQ_NETLISTS=synthesized` with those modules added to `PNR_HIER_MODULES`, `PNR_EQ_UNITS` and `PNR_EQ_LEVELS` |
 | `sco_skew` of the reduced build before the square term, synthesized alone with its inner stages kept, as the flow of the second attempt did it | proved, 55,991 cells, 827 s and 1.7 GB on one thread with a budget of 2,400 s | the second attempt's `make pnr-units` (`PNR_UNITS=sco_skew PNR_THREADS=1 PNR_UNIT_BUDGET=2400`), run before the flow changed |
 | equivalence of the synthesized netlist of the reduced build before the square term, unit by unit | proved on one thread: `sco_rst_sync`, `sco_egress`, `sco_ogain`, `sco_ingress`, `sco_period`, `sco_tloop`, `sco_regs`, `sco_health`, `sco_hist`, `sco_lutpool` and `sco_coef` (4 to 20 s each, at most 0.3 GB); no answer for `sco_solver` (900 s budget) or `sco_skew` (1,490 s, 5,204 points open); `sco_stats` and the levels were not run on it | `make pnr-units` (its proofs, `pnr-equivalence` with `PNR_EQ_NETLISTS=synthesized`, on the netlist of `make pnr`) |
 | gate-level test: the synthesized netlist of that build from an unknown state, with the kit's cell models and the project's macro models, against the model's vectors of `top_identity` at 8 lanes | 1488 checks passed, 0 failed | `make pnr-gates` on the netlist of `make pnr` |
-| reset from an unknown state with no initial values: every control output of `sco_top` known after reset | passes on the RTL at (16, 12) and on the routed netlist of the reduced build | `make pnr-xstart` on the layout of `make pnr` |
+| reset from an unknown state with no initial values: every control output of `sco_top` known after reset | passes on the RTL at (16, 12) and on the synthesized and routed netlists of the reduced build | `make pnr-xstart` on the layout of `make pnr` |
 | solver table program, worst case from the microcode | 62,583 (N = 10), 249,975 (N = 12) and 999,543 (N = 14) cycles of solver time against 2^(N+6) = 65,536, 262,144 and 1,048,576; the window program still starts at solve slot cycle 128 | `rtl/gen/sco_solver_ucode_gen.py`, checked by assertions in every `make test` run |
 | solver window program, worst case from the microcode | done by solve slot cycle 3376 (M = 16), 2105 (M = 8), 1477 (M = 4) against 3583, with 16·M port stalls assumed | `rtl/gen/sco_solver_ucode_gen.py`, checked by an assertion in every `make test` run |
 | interleaving spurs with exact coefficients and no loop, skews ±4 ps on half the channels, gains ±2%, offsets ±8 LSB, −1 dBFS tone up to 1.8 GHz | worst −79.9 dBFS (M = 16), −80.3 dBFS (M = 8), −82.3 dBFS (M = 4) | `make model-test` (`test_oracle_skew_spur_target`) |
 | `.ci/run` on a clean clone, two cores | at commit `377df5e`, with every process held on two processors by `taskset` (`make` saw 2 processors), an empty `HOME` and no other job on the machine: 47 min 5 s, within the 90-minute limit; lint 12 of 12, model tests 602 passed (4 skipped on purpose, 5 expected failures), 446 testbench runs passed and 0 failed, elab 6 of 6, formal 7 of 7, coverage 219 passed (lines 929 of 930, branches 1153 of 1162), mutants 29 of 29 | `.ci/run` |
-| `.ci/run` on a clean clone, eight cores | at commit `1242f50`, this version's code and tests, on eight cores shared with two layout runs: 42 min 22 s, with the same counts | `.ci/run` |
+| `.ci/run` on a clean clone, eight cores | at commit `3cdf842`, this version's code and tests, with an empty `HOME`, on eight cores shared with the equivalence proofs of a layout run: 24 min 29 s; lint, test, elab, formal, coverage and mutants passed with the counts of the two-core row (lines 929 of 930, branches 1153 of 1162, mutants 29 of 29) | `.ci/run` |
 
 ### Long runs
 
@@ -453,49 +452,38 @@ Misses, each listed with its best figure:
   can tell from a mismatch (`doc/estimators.rst`, "Broadband and repeating
   traffic"). They stay long tests listed as known issues, and
   `case4_gaussian_spurs` was not run again with the new schedule.
-- Equivalence of the routed `sco_skew`. The routed netlist
-  is proved unit by unit: synthesis and layout keep every unit and the levels
-  `sco_datapath`, `sco_stats` and `sco_core` as modules with the ports of
-  their RTL, each unit is proved against its RTL, and each level with the
-  modules below it as black boxes (`doc/verification.rst`, "Layout and
-  equivalence"). On the layout of this RTL with the statistics kept whole,
-  16 of the 17 proofs pass, `sco_core` and `sco_solver`
-  among them, and `sco_skew` had no answer at its budget of 1,800 s (5,659
-  points open). The layout drops a module pin that nothing inside the
-  module reads once a buffer is put on its net (two bits of the window index
-  into four units that never read it were the first seen), so before a
-  level is proved each such pin is connected as in the synthesized netlist,
-  and the proof fails unless every reader of the net is a module input with
-  no load in the routed module. Giving `sco_skew` the synthesis stages of
-  the unit synthesized alone, with which it was once proved in 827 s, was
-  not tried on this RTL. On the layout of the version before, `sco_solver`
-  and `sco_skew` had no answer either.
-- Equivalence time of the routed `sco_solver`. It proved in 731 s and 845 s
-  on layouts with the statistics kept whole, and in 1,322 s (2.6 GB) on the
-  layout with them split, where the solver's RTL and the budget are the
-  same. Splitting the solver does not help, because its sequencer
-  (`sco_solver_seq`) alone had no answer within the budget on the
-  synthesized netlist, with five bits of the next microcode address open.
+- Equivalence of the routed skew passes. The routed netlist is proved unit
+  by unit: synthesis and layout keep every unit, the two passes of the skew
+  unit, the parts of the statistics and the levels above them as modules
+  with the ports of their RTL, each is proved against its RTL, and each
+  level with the modules below it as black boxes (`doc/verification.rst`,
+  "Layout and equivalence"). On the layout of this RTL every proof passes
+  but the two passes of `sco_skew`, `u_first` and `u_second`, which have no
+  answer at the budget of 1,800 s (on the layout of this RTL `u_first` at 1,792 s with 391 points open and `u_second` at 1,794 s with 2,486 points open). The level `sco_skew` proves
+  with both passes as boxes. The open points begin in the fill of excluded
+  samples, whose constant weights synthesis writes as adder trees of another
+  shape; without the fill the first pass proved in 8.4 s. Tried without
+  success: the synthesis stages as hints (those of the whole design are too
+  large for the checker, and with those of the unit synthesized alone
+  `sco_skew` still had 5,913 points open), registers paired one to one
+  (refused, because synthesis drops 140 and 220 register bits that nothing
+  observes), and a sequential check by Yosys and ABC from a zero start (no
+  answer in 1,800 s). The layout drops a module pin that nothing inside the
+  module reads once a buffer is put on its net, so before a level is proved
+  each such pin is connected as in the synthesized netlist, and the proof
+  fails unless every reader of the net is a module input with no load in
+  the routed module.
+- Equivalence time of the routed `sco_solver`. It proved in 721 s on the
+  layout of this RTL and in 691 to 1,322 s on other layouts of this session
+  and on a loaded machine, against the budget of 1,800 s. Splitting the
+  solver does not help, because its sequencer (`sco_solver_seq`) alone had
+  no answer within the budget on the synthesized netlist, with five bits of
+  the next microcode address open.
 - Mutant table. Row M24, in the limiter's rounding, left the table when the
   limits were rewritten for the remainders, because its line is gone, so 29
   rows run. The draw script draws a unit only once; the new lines of the
   coefficient unit (remainders, detectors, repeated check, degraded hold)
   have no mutant rows yet.
-- Clock tree against the ports' range. The ports are timed against the
-  register clock from 200 to 580 ps after `clk_i` at both corners, because
-  one set of constraints serves both corners (`doc/interface.rst`, "Port
-  timing"), and `make pnr-report` checks that the layout's tree lies within
-  that range. The layout of this RTL meets setup and hold at both corners,
-  but its tree reaches the earliest clock pin at the fast corner 186.9 ps
-  after `clk_i`, 13.1 ps before the range, so the report fails that check.
-  The tree builder sets its own insertion delay, which moved from run to run:
-  the four layouts of this RTL, at ranges of 259 to 530, 240 to 560 (twice)
-  and 200 to 580 ps, had earliest fast-corner arrivals of 214.2, 212.0, 222.7
-  and 186.9 ps. With the range at 259 to 530 and 240 to 560 ps two of them
-  missed setup at the slow corner by 16.3 and 34.9 ps, on paths from the APB
-  into the shadow bank that carried hold buffers for the earliest arrival;
-  hold repair now keeps 60 ps of setup slack. Timing the ports per corner, or
-  bounding the tree's insertion delay, was not tried.
 
 Calibration limits, each stated in the specification with a test that shows
 it:
@@ -574,6 +562,18 @@ it:
 
 Verification and implementation notes:
 
+- Layout margins. The clock tree builder left the clock pins of some
+  scratch register files of the solver up to 90 ps earlier than the
+  flip-flops at the fast corner, below the ports' range, and a bound on its
+  skew gave a balanced tree that reached its latest pin at the slow corner
+  553 to 620 ps after `clk_i`. The layout therefore delays every clock pin
+  that the placement estimate puts below 250 ps (`doc/verification.rst`,
+  "Layout and equivalence"). On the layout of this RTL the earliest pin at
+  the fast corner is 18.8 ps inside the range and the latest at the slow
+  corner 26.6 ps, the routed early pins came 22 to 28 ps earlier than the
+  estimate on the layout where the floor was set, and the worst hold slack
+  at the fast corner is +7.0 ps. A netlist that moves these by more will
+  fail `make pnr-report`.
 - The long tests and their results on the RTL of release 1.0 are listed under Long runs.
 - Short target tests: `target_latency` and every replay test compare each
   frame at the model's latency and fail above the specification's 32 cycles
@@ -601,14 +601,13 @@ Verification and implementation notes:
   check it through log counts only), the exclusion mask held through an
   `EXCLUDE` clear at the exclusion edge, the variation flags per window, and
   the first skew proposal of `case1_link`.
-- Before buffering, the netlist of `make synth` still has 1832 endpoints
-  below zero (worst −430.4 ps): 1135 in the statistics unit (slot sums,
-  variation flags, lane products and read port), 364 in the solver, 172 in
-  the fill sums and current-frame registers of the two skew passes (none in
-  their square term), 79 in the histogram unit, 41 in the coefficient unit,
-  25 in the health unit and 16 in the table pool and the gain unit. Synthesis results of one build vary by about
-  ±100 ps on untouched paths from run to run, and every figure above is from
-  a single run.
+- Before buffering, the netlist of `make synth` still has 1615 endpoints
+  below zero (worst −366.1 ps, from the solver's table flag into the
+  statistics' read port): 928 in the statistics unit, 371 in the solver,
+  215 in the datapath (213 in the skew unit, 2 in the gain unit), 89 in the
+  coefficient unit and 12 in the health unit.
+  Synthesis results of one build vary by about ±100 ps on untouched paths
+  from run to run, and every figure above is from a single run.
 - The spare port takes a write in the cycle of a spare set change no longer
   into the macros. The lock protocol makes that cycle unreachable, an
   assertion covers it, and `doc/datapath.rst` says so.
